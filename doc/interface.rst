@@ -1,0 +1,862 @@
+.. ============================================================================
+.. interface.rst : Paita-LSR interface specification
+.. ============================================================================
+
+===================================
+Paita-LSR Interface Specification
+===================================
+
+1. Function
+===========
+
+Paita-LSR is a dual-eye late-stage reprojection engine. For each eye it reads a
+compressed RGB10 eye buffer from memory over its own AXI4 read manager, maps
+every output pixel through a per-slice homography and a per-channel lens mesh,
+filters the source bilinearly, composites up to three head-locked layers over
+the result, applies an ordered dither and streams four pixels per display clock
+to a panel in raster order. The two eyes are independent pipelines. They share
+the APB register port and the display timing.
+
+This document defines what is seen at the ports and in the registers. Every
+number and rule that a reference model or a test needs is given here once.
+
+2. Clocks and Resets
+====================
+
+The block has two clock domains.
+
+The following table lists the domains.
+
+============ ============ ======================================================
+Clock        Nominal      Logic
+============ ============ ======================================================
+clk_core     320 MHz      APB port, both AXI managers, interrupts, every per-eye
+                          pipeline unit, write side of the output FIFOs
+clk_disp     232 MHz      display timing, read side of the output FIFOs, pixel
+                          streams
+============ ============ ======================================================
+
+The clocks are unrelated. rst_core_n and rst_disp_n are active-low and are
+sampled synchronously by their own clock. Each must be held low for at least
+8 clocks of both domains.
+
+2.1 Reset of one domain alone
+-----------------------------
+
+No port accepts a transfer while the logic behind it is in reset. During a core
+reset pready, arvalid and rready are low, and irq_eye0 and irq_eye1 are low.
+During a display reset both pixel streams are idle (valid low).
+
+Every crossing (both output FIFOs and every event synchronizer) is reset as a
+unit. Each domain's reset is synchronized into the other domain, and a crossing
+stays held, with both pointers and both synchronizer chains cleared, until both
+sides are out of reset. Entries that were in an output FIFO when either reset
+was asserted are lost.
+
+The effect of each reset alone is given in the following table.
+
+=================== ============================================================
+Reset               Effect
+=================== ============================================================
+rst_core_n alone    Every register returns to its reset value, so CTRL clears
+                    DISP_EN and both EYE_EN bits. The display timing sees
+                    DISP_EN low within 4 display clocks, stops at once and
+                    holds both streams idle until software sets DISP_EN again.
+                    A frame that was being streamed ends without its remaining
+                    lines. Outstanding AXI reads are abandoned, because the AXI
+                    subordinate is reset together with the core domain.
+rst_disp_n alone    Both output FIFOs are flushed, the display timing restarts
+                    from its reset state (frame number 0) and each running eye
+                    aborts its frame as for an underflow (section 12), raising
+                    IRQ_STATUS.UNDERFLOW. Registers keep their values. When the
+                    reset ends, the timing starts a new frame at line 0 if
+                    DISP_EN is set.
+=================== ============================================================
+
+In the first clock after rst_core_n rises, an APB access completes normally
+(pready is high) and reads reset values. In the first display clock after
+rst_disp_n rises, the streams are idle, and the first frame starts at line 0
+once DISP_EN, as seen in the display domain, is set.
+
+3. Ports
+========
+
+The top level is pa_lsr_top. All ports are flat. Ports of eye 1 are identical
+to those of eye 0 with the prefix m1\_ or pix1\_ and the interrupt irq_eye1.
+
+3.1 Clocks, resets and interrupts
+---------------------------------
+
+The following table lists the clock, reset and interrupt ports.
+
+============ ====== ===== ======== ==============================================
+Port         Dir    Width Domain   Description
+============ ====== ===== ======== ==============================================
+clk_core     in     1     core     core clock
+rst_core_n   in     1     core     core reset, active low, synchronous
+clk_disp     in     1     disp     display clock
+rst_disp_n   in     1     disp     display reset, active low, synchronous
+irq_eye0     out    1     core     level interrupt of eye 0, registered
+irq_eye1     out    1     core     level interrupt of eye 1, registered
+============ ====== ===== ======== ==============================================
+
+3.2 APB4 subordinate
+--------------------
+
+The APB port is synchronous to clk_core. It never inserts wait states, so
+pready is high in every access phase once the core domain is out of reset.
+
+The following table lists the APB ports.
+
+============ ====== ===== =====================================================
+Port         Dir    Width Description
+============ ====== ===== =====================================================
+psel         in     1     select
+penable      in     1     access phase
+pwrite       in     1     write when high
+paddr        in     16    byte address, bits 1:0 ignored
+pwdata       in     32    write data
+pstrb        in     4     write byte strobes
+pprot        in     3     ignored
+prdata       out    32    read data, valid in the access phase
+pready       out    1     high in every access phase out of reset
+pslverr      out    1     high for an address outside the register map
+============ ====== ===== =====================================================
+
+3.3 AXI4 read manager (per eye)
+-------------------------------
+
+Each eye has an AXI4 read manager with the AR and R channels only. The write
+channels are absent. Signal names for eye 0 are listed in the following table.
+
+============ ====== ===== =====================================================
+Port         Dir    Width Description
+============ ====== ===== =====================================================
+m0_arvalid   out    1     address valid
+m0_arready   in     1     address ready
+m0_araddr    out    40    byte address, 32-byte aligned
+m0_arid      out    6     read ID (section 11)
+m0_arlen     out    8     beats minus one, 0 to 15
+m0_arsize    out    3     always 3'b101 (32 bytes)
+m0_arburst   out    2     always 2'b01 (INCR)
+m0_arlock    out    1     always 0
+m0_arcache   out    4     always 4'b0011
+m0_arprot    out    3     always 3'b000
+m0_arqos     out    4     always 0
+m0_rvalid    in     1     read data valid
+m0_rready    out    1     high in every clock once out of reset
+m0_rdata     in     256   read data, byte k of the beat in bits 8k+7:8k
+m0_rid       in     6     read ID
+m0_rresp     in     2     OKAY, EXOKAY, SLVERR or DECERR
+m0_rlast     in     1     last beat of the read
+============ ====== ===== =====================================================
+
+3.4 Pixel streams (per eye)
+---------------------------
+
+Each eye drives a pixel stream in the display domain. It has no backpressure.
+
+============ ====== ===== =====================================================
+Port         Dir    Width Description
+============ ====== ===== =====================================================
+pix0_valid   out    1     high in every active clock of a streamed frame
+pix0_data    out    120   four pixels, pixel k in bits 30k+29:30k
+pix0_sof     out    1     first active clock of a frame
+pix0_sol     out    1     first active clock of a line
+pix0_eol     out    1     last active clock of a line
+============ ====== ===== =====================================================
+
+Pixel k of a quad is output column 4q+k of the line, where q is the quad index.
+Within a pixel, R occupies bits 9:0, G bits 19:10 and B bits 29:20. pix0_sof,
+pix0_sol and pix0_eol are high only together with pix0_valid. All stream
+outputs are registered.
+
+4. Register Map
+===============
+
+Registers are 32 bits wide at word-aligned byte addresses. Reserved bits read
+zero and ignore writes. A write updates only the bytes whose pstrb bit is set.
+An access to an address not listed here completes with pslverr high, reads
+zero and changes nothing. A write to a read-only register is ignored without
+an error.
+
+4.1 Global registers
+--------------------
+
+The global registers are listed in the following table.
+
+======= ============ ==== ============ ===========================================
+Offset  Name         Type Reset        Fields
+======= ============ ==== ============ ===========================================
+0x0000  ID           RO   0x5041_4C53  block identifier
+0x0004  VERSION      RO   0x0001_0000  major 31:16, minor 15:0
+0x0008  CTRL         RW   0x0000_0000  bit 0 DISP_EN, bit 1 EYE0_EN, bit 2 EYE1_EN
+0x000C  STATUS       RO   0x0000_0000  bit 0 display running, bit 1 eye 0 in a
+                                       frame, bit 2 eye 1 in a frame
+0x0010  DISP_HACT    RW   768          9:0 active clocks per line (quads)
+0x0014  DISP_HTOT    RW   780          11:0 total clocks per line
+0x0018  DISP_VACT    RW   3072         11:0 active lines per frame
+0x001C  DISP_VTOT    RW   3100         11:0 total lines per frame
+0x0020  LATCH_LEAD   RW   1560         12:0 slice-latch lead in display clocks
+======= ============ ==== ============ ===========================================
+
+The display timing registers (0x0010 to 0x0020) are used by the display domain
+without synchronization, so they must be written only while DISP_EN is clear.
+They must satisfy the following rules, and the behaviour is undefined
+otherwise.
+
+* 4 <= DISP_HACT and DISP_HACT + 8 <= DISP_HTOT.
+* 32 <= DISP_VACT and DISP_VACT + 3 <= DISP_VTOT.
+* 1 <= LATCH_LEAD <= 2 x DISP_HTOT.
+
+4.2 Per-eye registers
+---------------------
+
+The registers of eye e start at base 0x1000 x (e + 1), so eye 0 is at 0x1000 and
+eye 1 at 0x2000. Offsets below are relative to that base.
+
+4.2.1 Shadow set
+~~~~~~~~~~~~~~~~
+
+The shadow set holds the per-frame configuration. Software writes the pending
+registers and then sets COMMIT. At the next frame start, a committed set is
+copied into the active set and COMMIT is cleared (section 6.2). Reading a
+shadow register returns its pending value.
+
+The shadow set is listed in the following table.
+
+======= =============== ===== ======================================================
+Offset  Name            Reset Fields
+======= =============== ===== ======================================================
+0x000   COMMIT          0     bit 0 COMMIT, written 1 to set, reads the pending bit
+0x010   EB_BASE_LO      0     31:8 tile data base address bits 31:8
+0x014   EB_BASE_HI      0     7:0 tile data base address bits 39:32
+0x018   HDR_BASE_LO     0     31:5 header base address bits 31:5
+0x01C   HDR_BASE_HI     0     7:0 header base address bits 39:32
+0x020   SRC_SIZE        0     12:0 source width, 28:16 source height, in pixels
+0x024   BORDER_MODE     0     bit 0: 0 clamp, 1 border color
+0x028   BORDER_COLOR    0     29:0 RGB 10:10:10
+0x02C   FALLBACK_COLOR  0     29:0 RGB 10:10:10
+0x030   MESH_BASE_LO    0     31:5 mesh base address bits 31:5
+0x034   MESH_BASE_HI    0     7:0 mesh base address bits 39:32
+0x038   MESH_CTRL       0     bit 0 enable, 14:8 cell width, 22:16 cell height
+0x03C   DITHER          0     1:0 panel depth: 0 10-bit, 1 8-bit, 2 6-bit
+0x040   LAYER1_CTRL     0     bit 0 enable
+0x044   LAYER1_BASE_LO  0     31:5 layer base address bits 31:5
+0x048   LAYER1_BASE_HI  0     7:0 layer base address bits 39:32
+0x04C   LAYER1_STRIDE   0     15:5 row stride in bytes
+0x050   LAYER1_POS      0     9:0 first quad column, 27:16 first line
+0x054   LAYER1_SIZE     0     9:0 width in quads, 27:16 height in lines
+0x060   LAYER2\_...     0     as layer 1, at 0x060 to 0x074
+0x080   LAYER3\_...     0     as layer 1, at 0x080 to 0x094
+======= =============== ===== ======================================================
+
+SRC_SIZE width and height must be multiples of 8 between 8 and 4,096. DITHER
+value 3 is treated as 0. With the mesh enabled, the cell width times 64 must
+equal the output width in pixels (4 x DISP_HACT) and the cell height times 64
+must equal DISP_VACT, and the cell width must be at least 8.
+
+4.2.2 Pose mailbox
+~~~~~~~~~~~~~~~~~~
+
+Software writes the nine homography coefficients and the pose tag to staging
+registers and then writes POSE_COMMIT, which copies all ten into the committed
+pose in one clock. At each slice latch the committed pose is copied into the
+latched-pose table (section 6.3). The committed pose resets to identity
+(A = E = I = 0x0001_0000, all others zero) with tag 0.
+
+The pose mailbox is listed in the following table.
+
+======= ==================== ==== ============ ===========================================
+Offset  Name                 Type Reset        Fields
+======= ==================== ==== ============ ===========================================
+0x100   POSE_A               RW   0x0001_0000  coefficient a (section 8.1)
+0x104   POSE_B               RW   0            coefficient b
+0x108   POSE_C               RW   0            coefficient c
+0x10C   POSE_D               RW   0            coefficient d
+0x110   POSE_E               RW   0x0001_0000  coefficient e
+0x114   POSE_F               RW   0            coefficient f
+0x118   POSE_G               RW   0            coefficient g
+0x11C   POSE_H               RW   0            coefficient h
+0x120   POSE_I               RW   0x0001_0000  coefficient i
+0x124   POSE_TAG             RW   0            15:0 tag of the staged pose
+0x128   POSE_COMMIT          WO   0            bit 0: writing 1 commits the staged pose
+0x12C   POSE_COMMITTED       RO   0            15:0 tag of the committed pose
+0x130   POSE_LATCHED0        RO   0            15:0 tag, 23:16 slice, bit 31 valid,
+                                               of the table entry for even slices
+0x134   POSE_LATCHED1        RO   0            as POSE_LATCHED0, for odd slices
+======= ==================== ==== ============ ===========================================
+
+4.2.3 Interrupts
+~~~~~~~~~~~~~~~~
+
+Each eye has one level interrupt. irq_eye is high while any bit of IRQ_STATUS
+is set whose IRQ_ENABLE bit is also set. Writing 1 to a status bit clears it.
+An event in the same clock as the clearing write leaves the bit set.
+
+The interrupt registers are listed in the following table.
+
+======= ============ ==== ===== ==============================================
+Offset  Name         Type Reset Fields
+======= ============ ==== ===== ==============================================
+0x200   IRQ_STATUS   W1C  0     status bits below
+0x204   IRQ_ENABLE   RW   0     enable bits, same positions
+======= ============ ==== ===== ==============================================
+
+The status bits are listed in the following table.
+
+=== ============== ===========================================================
+Bit Name           Set when
+=== ============== ===========================================================
+0   UNDERFLOW      the eye's stream underflowed, or a display reset aborted
+                   the eye's frame
+1   TILE_ERR       a tile data read returned SLVERR or DECERR
+2   HDR_ERR        a header sector read returned SLVERR or DECERR, or a header
+                   held a reserved code
+3   MESH_ERR       a mesh row read returned SLVERR or DECERR
+4   LAYER_ERR      a layer row read returned SLVERR or DECERR
+5   POSE_OVERRUN   a slice latch would overwrite a pose still in use, and the
+                   frame was aborted
+6   FRAME_START    the eye's active set was loaded at a frame start
+7   SLICE_LATCH    a pose was latched for the eye
+=== ============== ===========================================================
+
+4.2.4 Counters
+~~~~~~~~~~~~~~
+
+Each eye has 32 read-only counters of 32 bits at offset 0x400 + 4k. They wrap
+and are cleared by a core reset or by writing 1 to CNT_CLEAR (offset 0x300,
+bit 0). A clear in the same clock as an increment leaves the counter at zero.
+Counters not listed read zero.
+
+The counters are listed in the following table.
+
+=== ================= =========================================================
+k   Name              Counts
+=== ================= =========================================================
+0   FRAMES            frames started by the eye
+1   ABORTS            frames aborted (underflow, display reset, overrun,
+                      disable)
+2   UNDERFLOWS        underflow events
+3   UNDERFLOW_PIXELS  pixels replaced by the fallback color after an underflow
+4   TILE_ERRORS       tile data reads that returned SLVERR or DECERR
+5   HDR_ERRORS        tiles completed as errors because of their header
+6   MESH_ERRORS       mesh row reads that returned an error
+7   LAYER_ERRORS      layer row reads that returned an error
+8   POSE_OVERRUNS     slice latches that aborted a frame
+9   TILE_READS        tile data reads issued
+10  TILE_BEATS        tile data beats received
+11  HDR_READS         header sector reads issued
+12  MESH_BEATS        mesh beats received
+13  LAYER_BEATS       layer beats received
+14  LOOKUPS           demand tile lookups sent to the directory
+15  MISSES            demand lookups that allocated a slot
+16  PREFETCH_FILLS    prefetch lookups that allocated a slot
+17  LOOKUP_STALLS     core clocks in which the lookup stage held a quad
+18  TICKET_WAITS      core clocks in which the sampler waited on a ticket
+19  QUADS_OUT         quads written into the output FIFO
+=== ================= =========================================================
+
+4.2.5 Debug readback
+~~~~~~~~~~~~~~~~~~~~
+
+The debug window reads 256 bits from memory or from the eye's internal
+memories without stopping the eye. Software writes DBG_ADDR, then writes
+DBG_CTRL with START set and the target. BUSY is set until the result is in
+DBG_DATA, and then DONE is set. START while BUSY is ignored.
+
+The debug registers are listed in the following table.
+
+======= ============ ==== ===== ===============================================
+Offset  Name         Type Reset Fields
+======= ============ ==== ===== ===============================================
+0x500   DBG_CTRL     RW   0     bit 0 START (write 1), 5:4 target, bit 8 BUSY,
+                                bit 9 DONE, bit 10 ERR (read only)
+0x504   DBG_ADDR_LO  RW   0     address bits 31:0
+0x508   DBG_ADDR_HI  RW   0     address bits 39:32 in 7:0
+0x520   DBG_DATA0    RO   0     result bits 31:0
+0x524   DBG_DATA1-7  RO   0     result bits 63:32 up to 255:224, at 0x524 to 0x53C
+======= ============ ==== ===== ===============================================
+
+The targets are listed in the following table.
+
+====== ============ ===========================================================
+Target Name         Address and result
+====== ============ ===========================================================
+0      MEMORY       32-byte aligned memory address, result the 32 bytes read
+                    with the debug ID. ERR reports SLVERR or DECERR.
+1      TILE_STORE   bits 11:2 slot, 1:0 row pair, 13:12 plane (0 R, 1 G,
+                    2 B), result bits 159:0 hold the 16 texels of the row pair,
+                    texel (row r, column c) in bits 10(8r + c) + 9:10(8r + c)
+2      DIRECTORY    bits 9:0 slot, result the directory entry (section 14.4)
+3      HDR_CACHE    bits 6:0 header cache line, result bits 255:0 the sector
+====== ============ ===========================================================
+
+5. Display Timing and Streams
+=============================
+
+One timing generator drives both streams. A line has DISP_HTOT clocks, of which
+the first DISP_HACT are active in an active line. A frame has DISP_VTOT lines.
+Lines 0 to DISP_VTOT - DISP_VACT - 1 are blanking lines and the remaining
+DISP_VACT lines are active. Active line k is frame line DISP_VTOT - DISP_VACT + k.
+Frame start is clock 0 of line 0, the first blanking line.
+
+The full-size timing is 780 clocks per line with 768 active and 3,100 lines with
+3,072 active, which is 3,120 x 3,100 pixels in total and 3,072 x 3,072 active at
+four pixels per clock.
+
+The timing runs while DISP_EN, synchronized into the display domain, is set.
+When DISP_EN becomes set the timing starts at frame start. When it clears, the
+timing stops at once and both streams are idle. The timing keeps a 2-bit frame
+number, which increments at every frame start and is reset only by rst_disp_n,
+so the first frame after that reset is number 0 and a frame after a DISP_EN
+restart continues the numbering.
+
+Each eye's enable (CTRL.EYE0_EN or EYE1_EN) is sampled by the display domain at
+frame start. A frame that starts with the eye enabled is streamed whole, with
+valid high in exactly DISP_HACT clocks of each of DISP_VACT lines. A frame
+that starts with the eye disabled keeps the eye's stream idle.
+
+6. Frames, Slices and Poses
+===========================
+
+6.1 Frame sequence
+------------------
+
+The frame start event crosses into the core domain. There, for each eye, the
+register file swaps the shadow set (section 6.2), and if the eye is enabled its
+frame controller aborts any frame still in progress, waits until no AXI read
+of the eye is in flight, clears every per-frame structure (flush) and starts
+the frame. The frame number of the display timing travels with the event and
+is carried by every quad of the frame from the coordinate generator to the
+output FIFO.
+
+Clearing EYE_EN aborts the eye's frame in the core domain at once. Setting
+EYE_EN takes effect at the next frame start.
+
+6.2 Shadow swap and commit
+--------------------------
+
+The swap happens in one core clock, the swap cycle, once per frame start. It
+copies the pending set into the active set if COMMIT, as registered at the end
+of the previous clock, is set, and then clears COMMIT. An APB write that sets
+COMMIT wins over the swap's clear. Writes to pending registers in the swap
+cycle take effect after the copy.
+
+The outcomes of an APB write relative to the swap cycle are given in the
+following table.
+
+========================================== ====================================
+APB access phase                           Outcome
+========================================== ====================================
+COMMIT set before the swap cycle           set applied at this frame start
+COMMIT set in the swap cycle               set applied at the next frame start
+pending register written before the swap   value in the set applied with COMMIT
+pending register written in the swap cycle value in the next committed set
+========================================== ====================================
+
+6.3 Slices and the pose latch
+-----------------------------
+
+A slice is 32 active lines. Slice s covers active lines 32s to 32s + 31, and a
+last partial slice covers the remaining lines. The timing raises the latch
+event of slice s LATCH_LEAD display clocks before clock 0 of active line 32s.
+The event crosses into the core domain with the slice number. In the latch
+cycle, the core clock in which the register file takes the event, the
+committed pose and its tag are copied into entry s mod 2 of the eye's
+latched-pose table, marked with slice s.
+
+A POSE_COMMIT write whose access phase falls in the latch cycle is applied at
+the end of that clock, after the copy. Its pose therefore belongs to the next
+latch, not to slice s. A commit in any earlier clock belongs to slice s.
+
+The coordinate generator emits the first quad of slice s only after entry
+s mod 2 holds slice s, and every quad of slice s is mapped with that pose. A
+latched pose therefore governs every pixel of its slice and no pixel of the
+slice before it.
+
+If the latch of slice s finds entry s mod 2 still in use for slice s - 2 (the
+coordinate generator has not finished slice s - 2), the frame is aborted and
+IRQ_STATUS.POSE_OVERRUN is set. This happens only after the eye has fallen
+about 30 lines behind the display.
+
+7. Eye-Buffer Format
+====================
+
+7.1 Tiles and addresses
+-----------------------
+
+The source image of an eye is W x H pixels of RGB10A2 (SRC_SIZE), divided into
+8 x 8 tiles. Tile (tx, ty) covers columns 8tx to 8tx + 7 and rows 8ty to 8ty + 7.
+The number of tiles per row is T = W / 8.
+
+Each tile has one 256-byte slot at EB_BASE + 256 (T ty + tx). A stored tile
+uses the first N sectors (32 bytes each) of its slot, N from 1 to 8, and the
+engine reads exactly those N sectors as one burst.
+
+The one-byte headers of a block of 8 x 4 tiles form one 32-byte header sector.
+With S = ceil(T / 8) sectors per block row, the header of tile (tx, ty) is
+byte 8 (ty mod 4) + (tx mod 8) of the sector at
+HDR_BASE + 32 (S floor(ty / 4) + floor(tx / 8)).
+
+Memory is little-endian. A 32-bit pixel word holds R in bits 9:0, G in 19:10,
+B in 29:20 and alpha in 31:30. Alpha is ignored by the engine.
+
+7.2 Header byte
+---------------
+
+The header byte is laid out as in the following table.
+
+====== =========== ============================================================
+Bits   Field       Meaning
+====== =========== ============================================================
+7:6    MODE        0 constant, 1 base plus residual, 2 raw, 3 reserved
+5:3    RESERVED    must be zero
+2:0    SECTORS     N - 1, the number of stored sectors minus one
+====== =========== ============================================================
+
+A header is an error (section 13) if MODE is 3, RESERVED is not zero, a
+constant tile has N other than 1, a raw tile has N other than 8, or a
+base-plus-residual tile needs more bits than N sectors hold.
+
+7.3 Modes
+---------
+
+Constant
+  Bytes 0 to 3 of the slot hold one pixel word, and every pixel of the tile has
+  its color. Bytes 4 to 31 are ignored.
+
+Raw
+  Pixel p = 8r + c (row r, column c within the tile) is the pixel word at bytes
+  4p to 4p + 3.
+
+Base plus residual
+  The N stored sectors form a bit stream in which bit k is bit k mod 8 of
+  byte floor(k / 8). Bits 47:0 hold the channel fields listed below. From bit
+  48 on, the residuals follow for p = 0 to 63, and for each pixel the R, G and
+  B residuals in that order, each w bits wide (w of that channel), least
+  significant bit first. A channel value is (base + residual) mod 1,024. A
+  width of 0 gives every pixel the base. The tile needs
+  48 + 64 (wR + wG + wB) bits, which must not exceed 256 N.
+
+The base-plus-residual fields are listed in the following table.
+
+====== ========= ==============================================================
+Bits   Field     Meaning
+====== ========= ==============================================================
+9:0    R base    10-bit base
+13:10  R width   residual width wR, 0 to 10 (11 to 15 are errors)
+23:14  G base    10-bit base
+27:24  G width   residual width wG, 0 to 10
+37:28  B base    10-bit base
+41:38  B width   residual width wB, 0 to 10
+47:42  unused    ignored
+====== ========= ==============================================================
+
+Bits of the stream beyond the tile's need are ignored.
+
+8. Coordinates
+==============
+
+8.1 Homography
+--------------
+
+Output pixel (x, y) has integer coordinates, x from 0 to 4 DISP_HACT - 1 and
+y the active line. The nine coefficients are signed 32-bit integers. a, b, c,
+d, e, f and i are in units of 2^-16 and g and h in units of 2^-32. The engine
+evaluates exactly
+
+* X = a x + b y + c (units of 2^-16),
+* Y = d x + e y + f (units of 2^-16),
+* W = 2^16 i + g x + h y (units of 2^-32).
+
+The ideal source position is (2^16 X / W, 2^16 Y / W) in source pixels, where
+pixel centers lie on integers. The identity pose maps every output pixel onto
+the source texel at the same position.
+
+8.2 Lens mesh
+-------------
+
+With the mesh enabled, the mesh has 65 x 65 vertices covering the output's
+active area in 64 x 64 cells of cw x ch pixels (MESH_CTRL). Each vertex holds a
+signed 16-bit x and y offset per channel in units of 1/64 pixel. Vertex
+(j, i) (column j, row i) occupies 12 bytes at MESH_BASE + 780 i + 12 j, as
+R dx, R dy, G dx, G dy, B dx, B dy, each a little-endian 16-bit value.
+
+For pixel (x, y), the cell is (J, I) = (floor(x / cw), floor(y / ch)) and
+(u, v) = (x - cw J, y - ch I). With N = cw ch and o(j, i) a vertex offset of one
+channel and axis, the mesh numerator is
+
+  M = (cw - u)(ch - v) o(J, I) + u (ch - v) o(J + 1, I)
+  + (cw - u) v o(J, I + 1) + u v o(J + 1, I + 1),
+
+and the offset is M / N in units of 1/64 pixel. With the mesh disabled, M is 0.
+
+8.3 Channel coordinate
+----------------------
+
+For each channel and axis, the source coordinate in units of 1/64 pixel is
+
+  s = floor(64 * 2^16 X / W + M / N)
+
+for the x axis (Y in place of X for the y axis), evaluated exactly with one
+floor. There is no intermediate rounding. A reference model may add the two
+terms in double precision and floor once, and it then agrees with the engine
+except within about 2^-40 of a 1/64 boundary.
+
+A pixel is out of range if W < 2^28 (W below 1/16) or if any of its six
+channel coordinates lies outside -65,536 <= s < 262,144 (from -1,024 to
+4,096 pixels). All three channels of an out-of-range pixel output the border
+color (section 9), in both border modes.
+
+9. Filter
+=========
+
+For a channel coordinate pair (sx, sy), the texel indices are i0 = floor(sx /
+64) and j0 = floor(sy / 64) and the fractions are fx = sx mod 64 and fy =
+sy mod 64, so 0 <= fx, fy <= 63. The filter reads the four texels t(i, j) at
+i in {i0, i0 + 1} and j in {j0, j0 + 1}, of that channel.
+
+* Clamp mode (BORDER_MODE 0): each texel index is clamped to 0 to W - 1 (column)
+  or 0 to H - 1 (row) before the read.
+* Border mode (BORDER_MODE 1): a texel outside the source image takes the
+  channel value of BORDER_COLOR.
+
+A texel of a tile whose fill failed (section 13) takes the channel value of
+the active FALLBACK_COLOR, and the output pixel is flagged as an error
+internally.
+
+The weighted sum is
+
+  S = t(i0, j0)(64 - fx)(64 - fy) + t(i0 + 1, j0) fx (64 - fy)
+  + t(i0, j0 + 1)(64 - fx) fy + t(i0 + 1, j0 + 1) fx fy,
+
+and the filtered value, with 10 integer and 4 fraction bits, is
+F = floor((S + 128) / 256), from 0 to 16,368. An out-of-range pixel has
+F = 16 times the border color channel.
+
+10. Compositing and Dither
+==========================
+
+10.1 Layers
+-----------
+
+Layer 0 is the warped eye buffer and is opaque. Layers 1 to 3 are head-locked
+rectangles in output coordinates. Layer l covers quad columns LAYERl_POS.qx0
+to qx0 + qw - 1 and lines y0 to y0 + h - 1, and is sampled 1:1. Each layer pixel
+is 64 bits of premultiplied RGBA with R in bits 9:0, G in 25:16, B in 41:32 and
+alpha A in 57:48. Other bits are ignored. Row r of the layer (line y0 + r)
+starts at LAYERl_BASE + r LAYERl_STRIDE, and output quad column qx0 + q of
+that line is the 32 bytes at offset 32 q.
+
+Layers are blended bottom to top, layer 1 first, over each pixel inside their
+rectangles. With C the 10.4 value so far, L a layer channel and a' = A +
+floor(A / 512), the result is
+
+  C' = min(16,383, 16 L + floor((C (1,024 - a') + 512) / 1,024)).
+
+An enabled layer's pixels within the active area must total at most 1,024 per
+line over all layers of an eye for full rate. A layer row that fails to read
+is transparent (L = 0 and A = 0) and is counted.
+
+10.2 Ordered dither
+-------------------
+
+The dither matrix D is the 4 x 4 Bayer matrix with rows (0, 8, 2, 10),
+(12, 4, 14, 6), (3, 11, 1, 9) and (15, 7, 13, 5), indexed by D[y mod 4][x mod 4]
+for output pixel (x, y). The output channel O (in a 10-bit container) is
+given in the following table.
+
+======= ===============================================================
+DITHER  Output
+======= ===============================================================
+0, 3    O = min(1,023, floor((C + D) / 16))
+1       O = 4 min(255, floor((C + 4 D) / 64))
+2       O = 16 min(63, floor((C + 16 D) / 256))
+======= ===============================================================
+
+With DITHER 0 and the identity pose, every output channel equals its source
+texel.
+
+11. AXI Usage
+=============
+
+Every read is an INCR burst of 32-byte beats. Responses may return in any
+order across IDs and may interleave beat by beat. An ID is never reused while
+a read with that ID is outstanding. m0_rready is high in every clock out of
+reset, because buffer space is reserved for every read before its address is
+sent.
+
+The ID pools and bursts are listed in the following table.
+
+============ ======== ==========================================================
+Client       IDs      Reads
+============ ======== ==========================================================
+tile data    0 to 47  1 to 8 beats at a tile slot, 48 in flight at most
+header       48 to 55 1 beat, one header sector
+mesh rows    56, 57   1 to 16 beats, never crossing a 4 KB boundary
+layer rows   58 to 62 1 to 16 beats, never crossing a 4 KB boundary
+debug        63       1 beat
+============ ======== ==========================================================
+
+When several clients request in one clock, mesh rows go first, then headers,
+then tile data, then layers, then debug.
+
+A read fails if any of its beats returns SLVERR or DECERR. EXOKAY is treated as
+OKAY. Every beat of a failed read is still accepted.
+
+12. Output FIFO and Underflow
+=============================
+
+Each eye has an output FIFO of at least 512 quads between the core and display
+domains. Every entry carries its 2-bit frame number and its start-of-frame and
+end-of-line marks. In each active clock of a streamed frame the display side
+pops one entry.
+
+The display side enforces the following rules.
+
+* While the timing is not running, every entry is discarded.
+* Entries whose frame number is not the current frame's are discarded.
+* From frame start to the first active clock, the current frame's
+  start-of-frame entry is held at the head and not popped.
+* The frame underflows if, at its first active clock, the head is not the
+  current frame's start-of-frame entry, or if in any later active clock the
+  FIFO holds no entry of the current frame.
+
+After an underflow, every remaining active clock of the frame outputs the
+FALLBACK_COLOR of the eye in all four pixels with the usual markers, and the
+rest of the frame's entries are discarded. The event and the substituted
+pixels are counted, IRQ_STATUS.UNDERFLOW is set and the eye aborts its frame.
+The next frame is streamed normally if its data arrives in time.
+
+After an abort, the eye writes nothing into the output FIFO until its next
+flush. Every quad that was already in the compositor at the abort is dropped.
+
+13. Errors and Recovery
+=======================
+
+Every error has one outcome, and the engine never waits for anything that may
+not come.
+
+The outcomes are listed in the following table.
+
+=============================== ================================================
+Event                           Outcome
+=============================== ================================================
+SLVERR or DECERR on tile data   The tile decodes as FALLBACK_COLOR and is
+                                marked as an error tile. TILE_ERRORS counts it
+                                and IRQ_STATUS.TILE_ERR is set. The slot is
+                                replaced like any other, so a later fill of the
+                                same tile reads it again
+SLVERR or DECERR on a header    The sector is held as bad until it is replaced.
+sector                          Every fill waiting on it, merged ones
+                                included, completes as an error tile in ticket
+                                order. HDR_ERR is set
+Reserved header code            An error tile, as for a header read error
+Underflow                       Section 12
+Abort                           The coordinate generator, prefetcher and layer
+                                fetch stop, the sample queue and the compositor
+                                pipeline are discarded, outstanding reads
+                                complete and are dropped, and the eye waits for
+                                the next frame start
+Display reset alone             Section 2.1, the eye aborts as for an underflow
+Mesh row read error             Zero offsets for the affected vertex rows,
+                                counted, MESH_ERR set
+Layer row read error            Transparent layer row, counted, LAYER_ERR set
+Memory stall of 50 us           Underflow in the current frame, clean output
+                                from the next frame
+=============================== ================================================
+
+14. Tile Cache
+==============
+
+The decompressed tile cache is internal, but its rules fix the order in which
+memory is read and what a debug read of the directory returns.
+
+14.1 Organization
+-----------------
+
+The cache holds 1,024 tiles per eye in two halves of 512 slots. Half h holds
+tiles whose column tx has parity h. Each half is 8-way set associative with 64
+sets, and the set of tile (tx, ty) within its half is floor(tx / 2) mod 64.
+
+14.2 Slot protocol
+------------------
+
+The slot protocol, its allocation rules and the results of its model checking
+are given in the section Tile Cache Protocol below.
+
+14.3 Store
+----------
+
+The store keeps each channel in its own plane of 8 banks. Bank (h, p) of a
+plane holds row pair p (rows 2p and 2p + 1) of the tiles in half h, as one
+160-bit word of 16 texels per tile. A fill writes the 4 banks of its half in
+every plane in one clock.
+
+14.4 Directory entry readback
+-----------------------------
+
+A DIRECTORY debug read returns the entry of a slot with the following layout.
+
+======== ============ =========================================================
+Bits     Field        Meaning
+======== ============ =========================================================
+1:0      STATE        0 invalid, 1 pending, 2 valid, 3 error
+10:2     TX           tile column
+19:11    TY           tile row
+35:20    TICKET       fill ticket
+57:36    PIN          pin sequence number
+58       PIN_VALID    a queued quad has referenced the slot in this frame
+59       HELD         held by the recent-tile table
+60       PREFETCHED   filled by prefetch and not yet referenced by demand
+======== ============ =========================================================
+
+15. Requests That Meet
+======================
+
+The outcome of two requests that meet on one address or resource is given in
+the following table.
+
+================================================= =============================================
+Requests                                          Outcome
+================================================= =============================================
+APB COMMIT write and the shadow swap              section 6.2
+APB POSE_COMMIT write and the slice latch         section 6.3, the commit belongs to the next
+                                                  slice
+IRQ_STATUS clear and a new event, same clock      the bit stays set
+CNT_CLEAR and an increment, same clock            the counter reads zero
+Demand and prefetch lookups, same tile            demand is allocated first, the prefetch
+                                                  merges onto it
+Demand and prefetch lookups, same set             demand is allocated first, the prefetch
+                                                  replays in a later clock
+Fill write and sampler read on one bank           the fill writes, the sampler waits one clock
+Debug read of the store and sampler read          the debug read takes one clock, the sampler
+                                                  waits one clock
+Debug read and fill write on one bank             the fill writes, the debug read waits
+Responses of different IDs                        any order and interleave, free
+Tile fills of one eye                             complete in ticket order
+================================================= =============================================
+
+16. Envelopes
+=============
+
+16.1 Geometry
+-------------
+
+The engine maps one quad per core clock when, in every channel, the source
+step between neighbouring output pixels is at most 2 texels across and at most
+0.67 texels down. Then each channel window of a quad is at most 8 columns by
+4 rows and touches at most 2 x 2 tiles. A quad outside this envelope takes
+extra clocks and its output is still exact. Roll up to 10 degrees at scale 0.8
+gives a step of 1.23 across and 0.22 down.
+
+16.2 Pose change
+----------------
+
+The engine is specified not to underflow at full size and 96 Hz, with all-raw
+tiles and AXI latency of 150 ns to 1 us, for roll up to 10 degrees and scale 0.8
+to 1.3, when every slice's latched pose either was committed at least 4 line
+times before its latch, or displaces every source position of the slice's
+first 4 lines by at most 8 texels from the pose committed 4 line times before
+the latch.
