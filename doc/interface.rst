@@ -427,7 +427,11 @@ The frame start event crosses into the core domain. There, for each eye, the
 register file swaps the shadow set (section 6.2), and if the eye is enabled its
 frame controller aborts any frame still in progress, waits until no AXI read
 of the eye is in flight, clears every per-frame structure (flush) and starts
-the frame. The frame number of the display timing travels with the event and
+the frame. The flush empties the tile directory with its pins, the recent-tile
+table, the prefetch filter, the header cache, the sample queue, the layer FIFOs
+and row state, the mesh row buffer and the compositor pipeline, and resets the
+fill tickets. A header or tile read error therefore affects only the frame in
+which it was returned. The frame number of the display timing travels with the event and
 is carried by every quad of the frame from the coordinate generator to the
 output FIFO.
 
@@ -486,9 +490,9 @@ about 30 lines behind the display.
 7.1 Tiles and addresses
 -----------------------
 
-The source image of an eye is W x H pixels of RGB10A2 (SRC_SIZE), divided into
-8 x 8 tiles. Tile (tx, ty) covers columns 8tx to 8tx + 7 and rows 8ty to 8ty + 7.
-The number of tiles per row is T = W / 8.
+The source image of an eye is Ws x Hs pixels of RGB10A2 (SRC_SIZE), divided
+into 8 x 8 tiles. Tile (tx, ty) covers columns 8tx to 8tx + 7 and rows 8ty to
+8ty + 7. The number of tiles per row is T = Ws / 8.
 
 Each tile has one 256-byte slot at EB_BASE + 256 (T ty + tx). A stored tile
 uses the first N sectors (32 bytes each) of its slot, N from 1 to 8, and the
@@ -517,7 +521,9 @@ Bits   Field       Meaning
 
 A header is an error (section 13) if MODE is 3, RESERVED is not zero, a
 constant tile has N other than 1, a raw tile has N other than 8, or a
-base-plus-residual tile needs more bits than N sectors hold.
+base-plus-residual tile needs more bits than N sectors hold. A
+base-plus-residual tile with a residual width of 11 to 15 is decoded as an
+error tile in the same way.
 
 7.3 Modes
 ---------
@@ -601,8 +607,10 @@ For each channel and axis, the source coordinate in units of 1/64 pixel is
 
 for the x axis (Y in place of X for the y axis), evaluated exactly with one
 floor. There is no intermediate rounding. A reference model may add the two
-terms in double precision and floor once, and it then agrees with the engine
-except within about 2^-40 of a 1/64 boundary.
+terms in double precision and floor once. It then agrees with the engine
+except very close to a 1/64 boundary, where double precision can floor to the
+wrong side (seen for W near 2^45), so such sums must be settled in exact
+integer arithmetic.
 
 A pixel is out of range if W < 2^28 (W below 1/16) or if any of its six
 channel coordinates lies outside -65,536 <= s < 262,144 (from -1,024 to
@@ -617,8 +625,8 @@ For a channel coordinate pair (sx, sy), the texel indices are i0 = floor(sx /
 sy mod 64, so 0 <= fx, fy <= 63. The filter reads the four texels t(i, j) at
 i in {i0, i0 + 1} and j in {j0, j0 + 1}, of that channel.
 
-* Clamp mode (BORDER_MODE 0): each texel index is clamped to 0 to W - 1 (column)
-  or 0 to H - 1 (row) before the read.
+* Clamp mode (BORDER_MODE 0): each texel index is clamped to 0 to Ws - 1
+  (column) or 0 to Hs - 1 (row) before the read.
 * Border mode (BORDER_MODE 1): a texel outside the source image takes the
   channel value of BORDER_COLOR.
 
@@ -633,7 +641,8 @@ The weighted sum is
 
 and the filtered value, with 10 integer and 4 fraction bits, is
 F = floor((S + 128) / 256), from 0 to 16,368. An out-of-range pixel has
-F = 16 times the border color channel.
+F = 16 times the border color channel. Out-of-range pixels and error pixels
+pass through the compositor and the dither like any other pixel.
 
 10. Compositing and Dither
 ==========================
@@ -657,7 +666,8 @@ floor(A / 512), the result is
 
 An enabled layer's pixels within the active area must total at most 1,024 per
 line over all layers of an eye for full rate. A layer row that fails to read
-is transparent (L = 0 and A = 0) and is counted.
+is transparent (L = 0 and A = 0) for the whole row and is counted. A row
+fails if any beat of any of its reads returns SLVERR or DECERR.
 
 10.2 Ordered dither
 -------------------
@@ -724,7 +734,8 @@ The display side enforces the following rules.
   FIFO holds no entry of the current frame.
 
 After an underflow, every remaining active clock of the frame outputs the
-FALLBACK_COLOR of the eye in all four pixels with the usual markers, and the
+FALLBACK_COLOR of the eye in all four pixels, without dither, with the usual
+markers, and the
 rest of the frame's entries are discarded. The event and the substituted
 pixels are counted, IRQ_STATUS.UNDERFLOW is set and the eye aborts its frame.
 The next frame is streamed normally if its data arrives in time.
@@ -760,8 +771,8 @@ Abort                           The coordinate generator, prefetcher and layer
                                 complete and are dropped, and the eye waits for
                                 the next frame start
 Display reset alone             Section 2.1, the eye aborts as for an underflow
-Mesh row read error             Zero offsets for the affected vertex rows,
-                                counted, MESH_ERR set
+Mesh row read error             Zero offsets for every vertex row that
+                                overlaps a failed beat, counted, MESH_ERR set
 Layer row read error            Transparent layer row, counted, LAYER_ERR set
 Memory stall of 50 us           Underflow in the current frame, clean output
                                 from the next frame
