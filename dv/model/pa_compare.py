@@ -1,0 +1,407 @@
+#!/usr/bin/python3
+# ==============================================================================
+# pa_compare.py : dumped frames against the reference model
+# ==============================================================================
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import pa_ref
+
+AMBIGUOUS_SWAP_CLOCKS = 2
+ACCURACY_SHARE        = 0.999
+ACCURACY_MAX_ERROR    = 2
+
+
+class CompareError(Exception):
+    pass
+
+
+# ------------------------------------------------------------------------------
+# case.txt
+# ------------------------------------------------------------------------------
+
+class Case:
+    def __init__(self, path):
+        self.display = None
+        self.frames = 0
+        self.enable = {0: 1, 1: 1}
+        self.registers = {0: {}, 1: {}}
+        self.poses = {0: [], 1: []}
+        self.errors = {0: [], 1: []}
+        self.expects = []
+        self.resets = []
+        self.shadow = {0: {}, 1: {}}
+        self.swap_lead = {0: {}, 1: {}}
+        with open(path) as handle:
+            for number, raw in enumerate(handle, 1):
+                words = raw.split('#')[0].split()
+                if not words:
+                    continue
+                try:
+                    self.parse(words)
+                except (IndexError, ValueError) as error:
+                    raise CompareError('%s:%d: %s' % (path, number, error))
+        if self.display is None:
+            raise CompareError('%s: no disp line' % path)
+
+    def parse(self, words):
+        key = words[0]
+        if key == 'disp':
+            self.display = tuple(int(word) for word in words[1:6])
+        elif key == 'frames':
+            self.frames = int(words[1])
+        elif key == 'eye':
+            eye = int(words[1])
+            if words[2] == 'en':
+                self.enable[eye] = int(words[3])
+            elif words[2] == 'reg':
+                self.registers[eye][words[3]] = int(words[4], 16)
+        elif key == 'pose':
+            eye, frame, slice_index = (int(word) for word in words[1:4])
+            pose = tuple(int(word) for word in words[4:13])
+            self.poses[eye].append((frame, slice_index, pose, int(words[13])))
+        elif key == 'err':
+            eye = int(words[1])
+            self.errors[eye].append((int(words[2], 16), int(words[3], 16), words[4],
+                                     int(words[5]), int(words[6])))
+        elif key == 'reset':
+            self.resets.append((words[1], int(words[2]), int(words[3])))
+        elif key == 'expect':
+            self.expects.append((int(words[1]), int(words[2]), words[3]))
+        elif key == 'shadow':
+            eye, frame = int(words[1]), int(words[2])
+            self.shadow[eye].setdefault(frame, {})[words[3]] = int(words[4], 16)
+        elif key == 'commit_swap':
+            self.swap_lead[int(words[1])][int(words[2])] = int(words[3])
+
+    @property
+    def output_width(self):
+        return 4 * self.display[0]
+
+    @property
+    def lines(self):
+        return self.display[2]
+
+    @property
+    def slices(self):
+        return -(-self.lines // pa_ref.SLICE_LINES)
+
+    def core_reset_frames(self):
+        return sorted(frame for domain, frame, _ in self.resets if domain == 'core')
+
+    def register_candidates(self, eye, frame):
+        """Active shadow sets that spec 6.2 allows for the frame."""
+        initial = dict(self.registers[eye])
+        active = dict(initial)
+        pending = dict(initial)
+        late = False
+        resets = self.core_reset_frames()
+        candidates = [active]
+        for current in range(frame + 1):
+            if any(reset == current - 1 for reset in resets):
+                active, pending, late = dict(initial), dict(initial), False
+            writes = self.shadow[eye].get(current, {})
+            lead = self.swap_lead[eye].get(current, 1000 if writes else None)
+            before = dict(pending)
+            pending.update(writes)
+            early = dict(pending) if lead is not None else None
+            held = dict(before) if late else dict(active)
+            if lead is None:
+                candidates = [held]
+                active = held
+                late = False
+            elif abs(lead) <= AMBIGUOUS_SWAP_CLOCKS:
+                candidates = [early] if early == held else [early, held]
+                active, late = early, False
+            elif lead > 0:
+                candidates = [early]
+                active, late = early, False
+            else:
+                candidates = [held]
+                active, late = held, True
+        return candidates
+
+    def error_ranges(self, eye, frame):
+        return tuple((low, high) for low, high, _, first, last in self.errors[eye]
+                     if first <= frame <= last)
+
+    def allowed_tags(self, eye, frame, slice_index):
+        """Tags the latch of the slice may hold, with their poses."""
+        commits = sorted(self.poses[eye], key=lambda item: (item[0], item[1]))
+        here = {tag: pose for f, s, pose, tag in commits if (f, s) == (frame, slice_index)}
+        earlier = [(f, s, pose, tag) for f, s, pose, tag in commits if (f, s) < (frame, slice_index)]
+        reset_points = [(reset_frame, line // pa_ref.SLICE_LINES)
+                        for domain, reset_frame, line in self.resets if domain == 'core'
+                        if (reset_frame, line // pa_ref.SLICE_LINES) <= (frame, slice_index)]
+        allowed = dict(here)
+        latest_reset = max(reset_points) if reset_points else None
+        if earlier and (latest_reset is None or (earlier[-1][0], earlier[-1][1]) >= latest_reset):
+            allowed[earlier[-1][3]] = earlier[-1][2]
+        else:
+            allowed[0] = pa_ref.IDENTITY_POSE
+        return allowed
+
+
+# ------------------------------------------------------------------------------
+# Dumps
+# ------------------------------------------------------------------------------
+
+def read_slices(path):
+    table = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for raw in handle:
+                words = raw.split('#')[0].split()
+                if len(words) >= 3:
+                    table[(int(words[0]), int(words[1]))] = int(words[2], 0)
+    return table
+
+
+def read_bytes(path):
+    table = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for raw in handle:
+                words = raw.split('#')[0].split()
+                if len(words) >= 3:
+                    key = (int(words[0]), words[1])
+                    table[key] = table.get(key, 0) + int(words[2], 0)
+    return table
+
+
+def read_frame(path, case):
+    with open(path) as handle:
+        lines = [line.strip() for line in handle if line.strip()]
+    expected = case.lines * case.display[0]
+    if len(lines) != expected:
+        raise CompareError('%s has %d quads, expected %d' % (path, len(lines), expected))
+    try:
+        values = [int(line, 16) for line in lines]
+    except ValueError:
+        bad = next(index for index, line in enumerate(lines)
+                   if not all(digit in '0123456789abcdefABCDEF' for digit in line))
+        raise CompareError('%s quad %d is not hex: %r' % (path, bad, lines[bad]))
+    pixels = np.zeros((len(lines), 4), dtype=np.int64)
+    for k in range(4):
+        pixels[:, k] = [(value >> (30 * k)) & 0x3FFFFFFF for value in values]
+    pixels = pixels.reshape(case.lines, case.output_width)
+    return np.stack([pixels & 0x3FF, (pixels >> 10) & 0x3FF, (pixels >> 20) & 0x3FF], axis=-1)
+
+
+# ------------------------------------------------------------------------------
+# Checks
+# ------------------------------------------------------------------------------
+
+def describe_mismatch(got, expected):
+    difference = np.nonzero(np.any(got != expected, axis=-1))
+    line, column = int(difference[0][0]), int(difference[1][0])
+    return 'first at line %d quad %d pixel %d: got %s expected %s' % (
+        line, column // 4, column % 4, got[line, column].tolist(),
+        expected[line, column].tolist())
+
+
+def check_exact(got, expected):
+    wrong = int(np.count_nonzero(np.any(got != expected, axis=-1)))
+    if wrong == 0:
+        return True, 'bit-exact'
+    return False, '%d pixels differ, %s' % (wrong, describe_mismatch(got, expected))
+
+
+def check_underflow(got, expected, fallback):
+    width = got.shape[1]
+    got_quads = got.reshape(-1, 4, 3)
+    expected_quads = expected.reshape(-1, 4, 3)
+    matching = np.all(got_quads == expected_quads, axis=(1, 2))
+    prefix = int(np.argmin(matching)) if not matching.all() else len(matching)
+    if prefix == len(matching):
+        return False, 'no underflow seen, frame matches the model'
+    tail = got_quads[prefix:]
+    fallback_quads = np.all(tail == pa_ref.color_to_rgb(fallback), axis=(1, 2))
+    if not fallback_quads.all():
+        first = prefix + int(np.argmin(fallback_quads))
+        return False, 'exact for %d quads, then quad %d (line %d) is neither model nor fallback' % (
+            prefix, first, first // (width // 4))
+    return True, 'exact for %d quads (to line %d), fallback after' % (prefix, prefix // (width // 4))
+
+
+def check_accuracy(got, expected):
+    error = np.abs(got - expected)
+    share = float(np.count_nonzero(error <= 1)) / error.size
+    largest = int(error.max())
+    passed = share >= ACCURACY_SHARE and largest <= ACCURACY_MAX_ERROR
+    return passed, 'within 1 LSB %.4f %%, max error %d LSB' % (100.0 * share, largest)
+
+
+# ------------------------------------------------------------------------------
+# Main
+# ------------------------------------------------------------------------------
+
+class Comparer:
+    def __init__(self, case_directory, dump_directory, max_amplification=None):
+        self.case = Case(os.path.join(case_directory, 'case.txt'))
+        self.case_directory = case_directory
+        self.dump_directory = dump_directory
+        self.max_amplification = max_amplification
+        self.memories = {}
+        self.sources = {}
+        self.passed = 0
+        self.failed = 0
+
+    def memory(self, eye):
+        if eye not in self.memories:
+            path = os.path.join(self.case_directory, 'mem_eye%d.hex' % eye)
+            self.memories[eye] = pa_ref.Memory.read_hex(path)
+        return self.memories[eye]
+
+    def source(self, eye, settings, errors):
+        key = (eye, settings.eb_base, settings.hdr_base, settings.width, settings.height,
+               settings.mesh_enable, settings.mesh_base, errors)
+        if key not in self.sources:
+            self.sources[key] = pa_ref.Source(self.memory(eye), settings, errors)
+        return self.sources[key]
+
+    def report(self, eye, frame, check, passed, detail):
+        if passed is None:
+            result = 'INFO'
+        elif passed:
+            result = 'PASS'
+            self.passed += 1
+        else:
+            result = 'FAIL'
+            self.failed += 1
+        print('eye %d frame %d %-10s %s  %s' % (eye, frame, check, result, detail))
+
+    def slice_poses(self, eye, frame, slices_table):
+        poses = []
+        for slice_index in range(self.case.slices):
+            allowed = self.case.allowed_tags(eye, frame, slice_index)
+            tag = slices_table.get((frame, slice_index))
+            if tag is None:
+                if len(allowed) != 1:
+                    raise CompareError('slice %d: no latched tag read back, and the case '
+                                       'allows tags %s' % (slice_index, sorted(allowed)))
+                tag = next(iter(allowed))
+            if tag not in allowed:
+                raise CompareError('slice %d latched tag %d, allowed %s' % (
+                    slice_index, tag, sorted(allowed)))
+            poses.append(allowed[tag])
+        return poses
+
+    def run_expect(self, eye, frame, check, slices_table, byte_table):
+        case = self.case
+        if check == 'aborted':
+            self.report(eye, frame, check, None, 'stream timing only, checked by the testbench')
+            return
+        if check not in ('exact', 'underflow', 'accuracy'):
+            self.report(eye, frame, check, False, 'unknown check')
+            return
+        path = os.path.join(self.dump_directory, 'eye%d_frame%d.hex' % (eye, frame))
+        if not os.path.exists(path):
+            self.report(eye, frame, check, False, 'missing dump %s' % path)
+            return
+        try:
+            got = read_frame(path, case)
+            poses = self.slice_poses(eye, frame, slices_table)
+        except CompareError as error:
+            self.report(eye, frame, check, False, str(error))
+            return
+
+        errors = case.error_ranges(eye, frame)
+        candidates = case.register_candidates(eye, frame)
+        outcomes = []
+        for registers in candidates:
+            settings = pa_ref.EyeSettings(registers)
+            source = self.source(eye, settings, errors)
+            expected, footprint = pa_ref.render_frame(
+                self.memory(eye), registers, poses, case.output_width, case.lines, errors,
+                want_footprint=True, source=source)
+            if check == 'exact':
+                passed, detail = check_exact(got, expected)
+            elif check == 'underflow':
+                passed, detail = check_underflow(got, expected, settings.fallback_color)
+            else:
+                passed, detail = check_accuracy(got, expected)
+            outcomes.append((passed, detail, footprint))
+            if passed:
+                break
+        passed, detail, footprint = outcomes[-1]
+        if len(candidates) > 1:
+            detail += ' (shadow set %d of %d allowed)' % (len(outcomes), len(candidates))
+        self.report(eye, frame, check, passed, detail)
+        if check != 'underflow':
+            self.amplification(eye, frame, footprint, byte_table)
+
+    def amplification(self, eye, frame, footprint, byte_table):
+        tile_bytes = byte_table.get((frame, 'tile'))
+        if tile_bytes is None:
+            return
+        header_bytes = byte_table.get((frame, 'header'), 0)
+        footprint_bytes = pa_ref.SLOT_BYTES * int(np.count_nonzero(footprint))
+        ratio = (tile_bytes + header_bytes) / footprint_bytes if footprint_bytes else float('inf')
+        detail = 'tile %d + header %d bytes over footprint %d bytes = %.4f' % (
+            tile_bytes, header_bytes, footprint_bytes, ratio)
+        passed = None if self.max_amplification is None else ratio <= self.max_amplification
+        self.report(eye, frame, 'amplify', passed, detail)
+
+    def run(self):
+        for eye in (0, 1):
+            slices_table = read_slices(os.path.join(self.dump_directory, 'eye%d_slices.txt' % eye))
+            byte_table = read_bytes(os.path.join(self.dump_directory, 'eye%d_bytes.txt' % eye))
+            for expect_eye, frame, check in self.case.expects:
+                if expect_eye == eye:
+                    self.run_expect(eye, frame, check, slices_table, byte_table)
+        if not self.case.expects:
+            self.report(0, 0, 'expect', False, 'the case lists no expected frames')
+        print('compare: %d passed, %d failed' % (self.passed, self.failed))
+        return 1 if self.failed else 0
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description='compare dumped frames against the model')
+    parser.add_argument('case_dir')
+    parser.add_argument('outdir')
+    parser.add_argument('--max-amplification', type=float, default=None,
+                        help='fail a frame whose fetch amplification exceeds this ratio')
+    parser.add_argument('--write-expected', action='store_true',
+                        help='write expected_eye<E>_frame<F>.hex next to the dumps')
+    arguments = parser.parse_args(argv)
+    try:
+        comparer = Comparer(arguments.case_dir, arguments.outdir, arguments.max_amplification)
+        if arguments.write_expected:
+            write_expected(comparer, arguments.outdir)
+        return comparer.run()
+    except (CompareError, OSError, ValueError) as error:
+        print('compare: FAILED %s' % error)
+        print('compare: 0 passed, 1 failed')
+        return 1
+
+
+def write_expected(comparer, directory):
+    """Expected frames with the newest allowed tag of every slice."""
+    case = comparer.case
+    os.makedirs(directory, exist_ok=True)
+    for eye, frame, check in case.expects:
+        if check == 'aborted':
+            continue
+        poses = []
+        for slice_index in range(case.slices):
+            allowed = case.allowed_tags(eye, frame, slice_index)
+            poses.append(allowed[max(allowed)])
+        registers = case.register_candidates(eye, frame)[0]
+        errors = case.error_ranges(eye, frame)
+        settings = pa_ref.EyeSettings(registers)
+        expected, _ = pa_ref.render_frame(comparer.memory(eye), registers, poses,
+                                          case.output_width, case.lines, errors,
+                                          source=comparer.source(eye, settings, errors))
+        with open(os.path.join(directory, 'expected_eye%d_frame%d.hex' % (eye, frame)), 'w') as out:
+            out.write('\n'.join(pa_ref.quads_to_hex_lines(expected)) + '\n')
+
+
+if __name__ == '__main__':
+    sys.exit(main())
