@@ -1,0 +1,146 @@
+# ============================================================================
+# Makefile : lint, elaboration, tests, models and mutants
+# ============================================================================
+
+SHELL       := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+PYTHON         ?= /usr/bin/python3
+VERILATOR      ?= verilator
+SLANG          ?= slang
+YOSYS          ?= yosys
+RUMUR          ?= rumur
+CC             ?= gcc
+JOBS           ?= $(shell nproc)
+VERILATOR_JOBS ?= 2
+SEED           ?= 1
+MODEL_TIMEOUT  ?= 300
+MODEL_THREADS  ?= $(JOBS)
+NAME           ?=
+
+export PYTHON JOBS VERILATOR_JOBS
+
+# ============================================================================
+# Shipped builds
+# ============================================================================
+# One entry per line: file list, top module and optional parameter
+# overrides joined by '+'. lint and elab both run over every entry.
+BUILDS := \
+	rtl/pa_lib.f:pa_sync_pulse \
+	rtl/pa_lib.f:pa_async_fifo:DEPTH=512+WIDTH=122 \
+	rtl/pa_lib.f:pa_fifo:DEPTH=8+WIDTH=32 \
+	rtl/pa_lib.f:pa_fifo:DEPTH=64+WIDTH=200 \
+	rtl/pa_lib.f:pa_ram_sp:DEPTH=512+WIDTH=160 \
+	rtl/pa_lib.f:pa_ram_sp:DEPTH=48+WIDTH=2048 \
+	rtl/pa_lib.f:pa_ram_1r1w:DEPTH=512+WIDTH=420 \
+	rtl/pa_lib.f:pa_ram_dc:DEPTH=512+WIDTH=122
+
+# Testbench builds stop only on errors, because warnings are the job of the
+# lint target and testbench code is not held to -Wall.
+UNIT_FLAGS := --binary --timing --assert -Wno-fatal --timescale 1ps/1ps \
+	--x-assign unique --x-initial unique -j $(VERILATOR_JOBS) --build-jobs $(VERILATOR_JOBS)
+UNIT_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+.PHONY: all lint elab test unit model occupancy mutants clean print-builds
+
+all: lint elab test
+
+print-builds:
+	@echo $(BUILDS)
+
+# ============================================================================
+# Lint
+# ============================================================================
+lint:
+	@mkdir -p build/lint
+	@for entry in $(BUILDS); do \
+	  IFS=: read -r list top params <<< "$$entry"; \
+	  if [ ! -f "$$list" ]; then echo "lint: file list $$list is missing"; exit 1; fi; \
+	  vparams=""; sparams=""; \
+	  for p in $${params//+/ }; do vparams+=" -G$$p"; sparams+=" -G $$p"; done; \
+	  log=build/lint/$${top}$${params:+_$${params//[=+]/_}}; \
+	  echo "lint: $$list $$top $$params"; \
+	  $(VERILATOR) --lint-only -Wall -f $$list --top-module $$top $$vparams > $$log.verilator.log 2>&1 \
+	    || { cat $$log.verilator.log; echo "lint: verilator failed on $$top"; exit 1; }; \
+	  $(SLANG) -q -Wextra -Werror -f $$list --top $$top $$sparams > $$log.slang.log 2>&1 \
+	    || { cat $$log.slang.log; echo "lint: slang failed on $$top"; exit 1; }; \
+	done
+	@echo "lint: passed"
+
+# ============================================================================
+# Elaboration
+# ============================================================================
+elab:
+	@mkdir -p build/elab
+	@for entry in $(BUILDS); do \
+	  IFS=: read -r list top params <<< "$$entry"; \
+	  if [ ! -f "$$list" ]; then echo "elab: file list $$list is missing"; exit 1; fi; \
+	  work=build/elab/$${top}$${params:+_$${params//[=+]/_}}; \
+	  mkdir -p $$work; \
+	  echo "elab: $$list $$top $$params"; \
+	  ELAB_FILELIST=$$list ELAB_TOP=$$top ELAB_PARAMS=$$params ELAB_WORKDIR=$$work \
+	    $(YOSYS) -q -l $$work/yosys.log -c syn/elab.tcl > /dev/null 2>&1 \
+	    || { grep -E "ERROR|Warning" $$work/yosys.log || tail -20 $$work/yosys.log; \
+	         echo "elab: failed on $$top"; exit 1; }; \
+	  grep -E "^ +[0-9]+ +[0-9.]+? *(fakeram|fakeregfile)" $$work/yosys.log | sed 's/^/  /' || true; \
+	done
+	@echo "elab: passed"
+
+# ============================================================================
+# Tests
+# ============================================================================
+test:
+	@scripts/run_tests.sh dv/tests.list dv/known_failing.txt
+
+# A unit test is dv/unit/NAME/tb.f with optional top.txt and args.txt. It
+# passes only if the simulator exits 0 and prints PASS.
+unit:
+	@if [ -z "$(NAME)" ]; then echo "unit: NAME is not set"; exit 1; fi
+	@if [ ! -f dv/unit/$(NAME)/tb.f ]; then echo "unit: dv/unit/$(NAME)/tb.f is missing"; exit 1; fi
+	@mkdir -p build/unit/$(NAME)
+	@top=tb_$(NAME); \
+	if [ -f dv/unit/$(NAME)/top.txt ]; then top=$$(tr -d ' \n' < dv/unit/$(NAME)/top.txt); fi; \
+	args=""; \
+	if [ -f dv/unit/$(NAME)/args.txt ]; then args=$$(tr '\n' ' ' < dv/unit/$(NAME)/args.txt); fi; \
+	$(VERILATOR) $(UNIT_FLAGS) --Mdir build/unit/$(NAME) -o sim -f dv/unit/$(NAME)/tb.f \
+	  --top-module $$top > build/unit/$(NAME)/build.log 2>&1 \
+	  || { grep -E "%Error" build/unit/$(NAME)/build.log | head -20; \
+	       echo "unit $(NAME): build failed"; exit 1; }; \
+	status=0; \
+	build/unit/$(NAME)/sim $(UNIT_RUN_FLAGS) $$args > build/unit/$(NAME)/sim.log 2>&1 || status=$$?; \
+	grep -vE "^- " build/unit/$(NAME)/sim.log | tail -40; \
+	if [ $$status -ne 0 ]; then echo "unit $(NAME): simulator exited with $$status"; exit 1; fi; \
+	if ! grep -q PASS build/unit/$(NAME)/sim.log; then echo "unit $(NAME): no PASS line"; exit 1; fi
+
+# ============================================================================
+# Models
+# ============================================================================
+model:
+	@mkdir -p build/model
+	@shopt -s nullglob; models=(dv/murphi/*.m); \
+	if [ $${#models[@]} -eq 0 ]; then echo "model: no dv/murphi/*.m found"; exit 1; fi; \
+	for m in "$${models[@]}"; do \
+	  name=$$(basename $$m .m); \
+	  echo "model: $$name"; \
+	  $(RUMUR) --threads $(MODEL_THREADS) --output build/model/$$name.c $$m > build/model/$$name.rumur.log 2>&1 \
+	    || { cat build/model/$$name.rumur.log; echo "model $$name: rumur failed"; exit 1; }; \
+	  $(CC) -O2 -mcx16 -o build/model/$$name build/model/$$name.c -lpthread \
+	    || { echo "model $$name: compile failed"; exit 1; }; \
+	  status=0; \
+	  timeout $(MODEL_TIMEOUT) build/model/$$name > build/model/$$name.log 2>&1 || status=$$?; \
+	  tail -4 build/model/$$name.log; \
+	  if [ $$status -eq 124 ]; then echo "model $$name: timed out after $(MODEL_TIMEOUT) s"; exit 1; fi; \
+	  if [ $$status -ne 0 ]; then echo "model $$name: failed with $$status"; exit 1; fi; \
+	done
+
+occupancy:
+	$(PYTHON) scripts/set_occupancy.py
+
+# ============================================================================
+# Mutants
+# ============================================================================
+mutants:
+	@scripts/mutant_run.sh dv/mutants.tsv
+
+clean:
+	rm -rf build

@@ -1,0 +1,4 @@
+dv/checkers/pa_fifo_chk.sv
+dv/checkers/pa_async_fifo_chk.sv
+dv/checkers/pa_sync_pulse_chk.sv
+dv/checkers/pa_lib_binds.sv

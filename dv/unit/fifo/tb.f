@@ -1,0 +1,3 @@
+-f rtl/pa_lib.f
+-f dv/checkers/pa_lib_chk.f
+dv/unit/fifo/tb_fifo.sv
