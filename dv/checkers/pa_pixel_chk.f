@@ -1,0 +1,4 @@
+dv/checkers/pa_coord_gen_chk.sv
+dv/checkers/pa_persp_div_chk.sv
+dv/checkers/pa_compositor_chk.sv
+dv/checkers/pa_pixel_binds.sv
