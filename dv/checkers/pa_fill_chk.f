@@ -1,0 +1,5 @@
+dv/checkers/pa_axi_rd_chk.sv
+dv/checkers/pa_fill_ring_chk.sv
+dv/checkers/pa_hdr_cache_chk.sv
+dv/checkers/pa_decomp_chk.sv
+dv/checkers/pa_fill_binds.sv
