@@ -8,3 +8,5 @@ rtl/pa_mesh_walk.sv
 rtl/pa_mesh_lane.sv
 rtl/pa_coord_gen.sv
 rtl/pa_compositor.sv
+rtl/pa_mesh_buf.sv
+rtl/pa_mesh_fetch.sv
