@@ -317,7 +317,8 @@ Bit Name           Set when
 4   LAYER_ERR      a layer row read returned SLVERR or DECERR
 5   POSE_OVERRUN   a slice latch would overwrite a pose still in use, and the
                    frame was aborted
-6   FRAME_START    the eye's active set was loaded at a frame start
+6   FRAME_START    a frame start reached the register file (every swap cycle,
+                   whether or not a committed set was copied)
 7   SLICE_LATCH    a pose was latched for the eye
 === ============== ===========================================================
 
@@ -363,7 +364,8 @@ k   Name              Counts
 The debug window reads 256 bits from memory or from the eye's internal
 memories without stopping the eye. Software writes DBG_ADDR, then writes
 DBG_CTRL with START set and the target. BUSY is set until the result is in
-DBG_DATA, and then DONE is set. START while BUSY is ignored.
+DBG_DATA, and then DONE is set. START while BUSY is ignored, but the target
+field is still written.
 
 The debug registers are listed in the following table.
 
@@ -405,7 +407,8 @@ The full-size timing is 780 clocks per line with 768 active and 3,100 lines with
 3,072 active, which is 3,120 x 3,100 pixels in total and 3,072 x 3,072 active at
 four pixels per clock.
 
-The timing runs while DISP_EN, synchronized into the display domain, is set.
+The timing runs while DISP_EN, synchronized into the display domain, is set
+and the crossing that carries its events into the core is out of reset.
 When DISP_EN becomes set the timing starts at frame start. When it clears, the
 timing stops at once and both streams are idle. The timing keeps a 2-bit frame
 number, which increments at every frame start and is reset only by rst_disp_n,
@@ -468,7 +471,8 @@ event of slice s LATCH_LEAD display clocks before clock 0 of active line 32s.
 The event crosses into the core domain with the slice number. In the latch
 cycle, the core clock in which the register file takes the event, the
 committed pose and its tag are copied into entry s mod 2 of the eye's
-latched-pose table, marked with slice s.
+latched-pose table, marked with slice s. The valid bits of both entries are
+cleared at every frame start.
 
 A POSE_COMMIT write whose access phase falls in the latch cycle is applied at
 the end of that clock, after the copy. Its pose therefore belongs to the next
@@ -715,6 +719,11 @@ then tile data, then layers, then debug.
 A read fails if any of its beats returns SLVERR or DECERR. EXOKAY is treated as
 OKAY. Every beat of a failed read is still accepted.
 
+Each vertex row of the mesh is read on its own as the 25 or 26 beats that
+cover its 780 bytes, so a beat shared by two rows is read twice. A frame with
+the mesh enabled reads vertex rows 0 to 64 once each, starting at the flush,
+and keeps at most four rows resident.
+
 12. Output FIFO and Underflow
 =============================
 
@@ -741,7 +750,9 @@ pixels are counted, IRQ_STATUS.UNDERFLOW is set and the eye aborts its frame.
 The next frame is streamed normally if its data arrives in time.
 
 After an abort, the eye writes nothing into the output FIFO until its next
-flush. Every quad that was already in the compositor at the abort is dropped.
+flush, except a quad that was offered to the FIFO before the abort and not yet
+taken. That quad is still written, because an offer to the crossing is never
+withdrawn, and it carries the aborted frame's number. Every quad that was already in the compositor at the abort is dropped.
 
 13. Errors and Recovery
 =======================
@@ -771,8 +782,10 @@ Abort                           The coordinate generator, prefetcher and layer
                                 complete and are dropped, and the eye waits for
                                 the next frame start
 Display reset alone             Section 2.1, the eye aborts as for an underflow
-Mesh row read error             Zero offsets for every vertex row that
-                                overlaps a failed beat, counted, MESH_ERR set
+Mesh row read error             Zero offsets for every vertex row whose own
+                                read returned a failed beat, counted once per
+                                row, MESH_ERR set. Rows dropped by an abort
+                                report nothing
 Layer row read error            Transparent layer row, counted, LAYER_ERR set
 Memory stall of 50 us           Underflow in the current frame, clean output
                                 from the next frame

@@ -5,6 +5,7 @@ rtl/pa_quad_if.sv
 rtl/pa_pix_if.sv
 rtl/pa_layer_if.sv
 rtl/pa_out_if.sv
+rtl/pa_rd_if.sv
 -f rtl/pa_lib.f
 -f rtl/pa_pixel.f
 -f dv/checkers/pa_lib_chk.f
