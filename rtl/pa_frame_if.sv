@@ -5,6 +5,9 @@
 // flush is a one-clock pulse, issued only while no read of the eye is in
 // flight. run rises the clock after flush. abort is held from the abort
 // event until the next flush, and every unit drops its work while it is high.
+// abort shares its name with a C library function. The generated model
+// renames it, so the warning is waived.
+// verilator lint_off SYMRSVDWORD
 interface pa_frame_if;
   import pa_pkg::*;
 
@@ -56,3 +59,4 @@ interface pa_frame_if;
       output rd_busy
   );
 endinterface
+// verilator lint_on SYMRSVDWORD

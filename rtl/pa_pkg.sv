@@ -2,6 +2,8 @@
 // pa_pkg.sv : shared widths, fields and records
 // ============================================================================
 
+// Some constants are used only by testbenches or by units that come later.
+// verilator lint_off UNUSEDPARAM
 package pa_pkg;
 
   // ==========================================================================
@@ -341,3 +343,4 @@ package pa_pkg;
   } dbg_target_e;
 
 endpackage
+// verilator lint_on UNUSEDPARAM

@@ -1,0 +1,6 @@
+dv/checkers/pa_regs_chk.sv
+dv/checkers/pa_regs_eye_chk.sv
+dv/checkers/pa_frame_ctrl_chk.sv
+dv/checkers/pa_disp_timing_chk.sv
+dv/checkers/pa_out_fifo_chk.sv
+dv/checkers/pa_top_binds.sv

@@ -1,0 +1,5 @@
+-f dv/checkers/pa_lib_chk.f
+-f dv/checkers/pa_fill_chk.f
+-f dv/checkers/pa_cache_chk.f
+-f dv/checkers/pa_pixel_chk.f
+-f dv/checkers/pa_ctrl_chk.f
