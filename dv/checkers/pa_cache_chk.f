@@ -1,0 +1,7 @@
+dv/checkers/pa_tile_dir_chk.sv
+dv/checkers/pa_tile_lookup_chk.sv
+dv/checkers/pa_sample_queue_chk.sv
+dv/checkers/pa_sampler_chk.sv
+dv/checkers/pa_tile_store_chk.sv
+dv/checkers/pa_cache_chk.sv
+dv/checkers/pa_cache_binds.sv

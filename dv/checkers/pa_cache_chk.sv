@@ -1,0 +1,216 @@
+// ============================================================================
+// pa_cache_chk.sv : pins, holds and tickets across the cache units
+// ============================================================================
+
+module pa_cache_chk
+  import pa_pkg::*;
+  import pa_cache_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic abort,
+    input logic rec_valid,
+    input logic rec_ready,
+    input quad_rec_t rec_data,
+    input seq_t retired,
+    input logic [CACHE_HALVES-1:0] alloc,
+    input set_t [CACHE_HALVES-1:0] alloc_set,
+    input way_t [CACHE_HALVES-1:0] alloc_way,
+    input logic [CACHE_HALVES-1:0][RTT_ENTRIES-1:0] rtt_valid,
+    input logic [CACHE_HALVES-1:0][RTT_ENTRIES-1:0] rtt_ready,
+    input half_addr_t rtt_addr[CACHE_HALVES][RTT_ENTRIES],
+    input logic held0[CACHE_SETS][CACHE_WAYS],
+    input logic held1[CACHE_SETS][CACHE_WAYS],
+    input slot_state_e state0[CACHE_SETS][CACHE_WAYS],
+    input slot_state_e state1[CACHE_SETS][CACHE_WAYS],
+    input logic pref0[CACHE_SETS][CACHE_WAYS],
+    input logic pref1[CACHE_SETS][CACHE_WAYS],
+    input logic [$clog2(CACHE_SLOTS+1)-1:0] pref_count,
+    input ticket_t next_ticket,
+    input ticket_t completed,
+    input logic head_valid,
+    input quad_rec_t head,
+    input logic pop_valid,
+    input logic pop_ready,
+    input logic [CACHE_HALVES-1:0] new_ticket_valid,
+    input fill_req_t [CACHE_HALVES-1:0] new_ticket,
+    input logic fill_valid,
+    input logic fill_ready,
+    input fill_req_t fill_data
+);
+
+  // ==========================================================================
+  // Slots referenced by queued records
+  // ==========================================================================
+  // Independent of the pins: the newest pushed quad that names each slot.
+  seq_t    pushed;
+  seq_t    ref_seq  [CACHE_SLOTS];
+  logic    ref_valid[CACHE_SLOTS];
+  ticket_t fill_expect;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      pushed <= '0;
+      for (int s = 0; s < CACHE_SLOTS; s++) begin
+        ref_valid[s] <= 1'b0;
+      end
+    end else if (rec_valid && rec_ready && !abort) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        for (int r = 0; r < 2; r++) begin
+          for (int k = 0; k < 2; k++) begin
+            if (rec_data.win[c].need[r][k]) begin
+              int slot;
+              slot = int'({rec_data.win[c].col_parity ^ 1'(k), rec_data.win[c].addr[r][k]});
+              ref_seq[slot]   <= pushed;
+              ref_valid[slot] <= 1'b1;
+            end
+          end
+        end
+      end
+      if (rec_data.last) begin
+        pushed <= pushed + 1'b1;
+      end
+    end
+  end
+
+  for (genvar h = 0; h < CACHE_HALVES; h++) begin : g_half
+    int slot;
+
+    assign slot = int'({1'(h), alloc_set[h], alloc_way[h]});
+
+    a_victim_unreferenced :
+    assert property (@(posedge clk) disable iff (!rst_n || flush || abort)
+        alloc[h] |-> !(ref_valid[slot] && ref_seq[slot] >= retired))
+    else
+      $error(
+          "cache: victim slot %0d named by queued quad %0d, retire count %0d",
+          slot,
+          ref_seq[slot],
+          retired
+      );
+  end
+
+  // ==========================================================================
+  // Table entries hold their slots
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (rst_n && !flush && !abort) begin
+      for (int e = 0; e < RTT_ENTRIES; e++) begin
+        if (rtt_valid[0][e] && rtt_ready[0][e]) begin
+          a_entry_held0 :
+          assert (held0[rtt_addr[0][e][HALF_ADDR_W-1:WAY_W]][rtt_addr[0][e][WAY_W-1:0]])
+          else
+            $error(
+                "cache: table entry %0d of half 0 names slot %0d without its held bit",
+                e,
+                rtt_addr[0][e]
+            );
+        end
+        if (rtt_valid[1][e] && rtt_ready[1][e]) begin
+          a_entry_held1 :
+          assert (held1[rtt_addr[1][e][HALF_ADDR_W-1:WAY_W]][rtt_addr[1][e][WAY_W-1:0]])
+          else
+            $error(
+                "cache: table entry %0d of half 1 names slot %0d without its held bit",
+                e,
+                rtt_addr[1][e]
+            );
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Prefetched-unreferenced count
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (rst_n && !flush) begin
+      int flagged;
+      flagged = 0;
+      for (int s = 0; s < CACHE_SETS; s++) begin
+        for (int w = 0; w < CACHE_WAYS; w++) begin
+          flagged += int'(pref0[s][w] && state0[s][w] != SLOT_INVALID);
+          flagged += int'(pref1[s][w] && state1[s][w] != SLOT_INVALID);
+        end
+      end
+      a_pref_count :
+      assert (flagged == int'(pref_count))
+      else $error("cache: %0d prefetched slots counted as %0d", flagged, pref_count);
+    end
+  end
+
+  // ==========================================================================
+  // Tickets
+  // ==========================================================================
+  a_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      ticket_t'(next_ticket - completed) <= ticket_t'(CACHE_SLOTS))
+  else $error("cache: %0d tickets in flight", ticket_t'(next_ticket - completed));
+
+  a_ticket_unaliased :
+  assert property (@(posedge clk) disable iff (!rst_n || flush || abort)
+      head_valid && head.wait_ticket |->
+      (ticket_t'(next_ticket - head.ticket) != '0)
+      && (ticket_t'(next_ticket - head.ticket) <= ticket_t'(1 << (TICKET_W - 1))))
+  else $error("cache: head ticket %0d aliases next ticket %0d", head.ticket, next_ticket);
+
+  // A ticket issued again while a queued record still waits for it
+  logic    [1:0] queued_wait  [$];
+  ticket_t       queued_ticket[$];
+
+  always @(posedge clk) begin
+    if (!rst_n || flush || abort) begin
+      queued_wait.delete();
+      queued_ticket.delete();
+    end else begin
+      for (int h = 0; h < CACHE_HALVES; h++) begin
+        if (new_ticket_valid[h]) begin
+          a_head_ticket_not_reissued :
+          assert (!(head_valid && head.wait_ticket && head.ticket == new_ticket[h].ticket))
+          else
+            $error(
+                "cache: ticket %0d issued again while the head record waits for it",
+                new_ticket[h].ticket
+            );
+          foreach (queued_ticket[k]) begin
+            a_ticket_not_reissued :
+            assert (!(queued_wait[k][0] && queued_ticket[k] == new_ticket[h].ticket))
+            else
+              $error(
+                  "cache: ticket %0d issued again while a queued record waits for it",
+                  new_ticket[h].ticket
+              );
+          end
+        end
+      end
+      if (pop_valid && pop_ready && queued_ticket.size() > 0) begin
+        void'(queued_wait.pop_front());
+        void'(queued_ticket.pop_front());
+      end
+      if (rec_valid && rec_ready) begin
+        queued_wait.push_back({1'b0, rec_data.wait_ticket});
+        queued_ticket.push_back(rec_data.ticket);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      fill_expect <= '0;
+    end else if (fill_valid && fill_ready) begin
+      a_fill_order :
+      assert (fill_data.ticket == fill_expect)
+      else $error("cache: fill request ticket %0d, expected %0d", fill_data.ticket, fill_expect);
+      fill_expect <= fill_expect + 1'b1;
+    end
+  end
+
+  a_fill_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush || abort)
+      fill_valid && !fill_ready |=> fill_valid && $stable(
+      fill_data
+  ))
+  else $error("cache: fill request withdrawn or changed before it was taken");
+
+endmodule

@@ -1,0 +1,759 @@
+// ============================================================================
+// tb_cache_tests.svh : directed and random cases of the cache testbench
+// ============================================================================
+
+// ============================================================================
+// Warped frames
+// ============================================================================
+task automatic test_warp();
+  test_name = "warp";
+  clear_counts();
+  set_source(512, 512, BORDER_CLAMP, 11, 13);
+  set_warp(10.0, 0.8, 128.0, 16.0, 256.0, 256.0, 0.004);
+  traffic(10, 200, 70, 1, 90, 80);
+  start_frame();
+  queue_frame_region(32, 64, 0);
+  wait_idle(200000);
+  report("warp");
+  expect_event("fill write meeting a sampler read", ev_fill_conflict);
+  expect_event("error tile", fill_errors);
+
+  // Border mode with the image corner in view
+  test_name = "warp_border";
+  clear_counts();
+  set_source(256, 256, BORDER_COLOR, 12, 11);
+  set_warp(-7.0, 1.1, 128.0, 16.0, 40.0, 10.0, 0.01);
+  traffic(5, 120, 80, 1, 100, 70);
+  start_frame();
+  queue_frame_region(32, 64, 0);
+  wait_idle(200000);
+  report("warp_border");
+endtask
+
+// ============================================================================
+// Three channels straddling four tiles each
+// ============================================================================
+task automatic test_straddle();
+  quad_coord_t q;
+  int          fetched;
+
+  test_name = "straddle";
+  clear_counts();
+  set_source(256, 256, BORDER_CLAMP, 21, 0);
+  traffic(30, 60, 100, 1, 100, 100);
+  start_frame();
+  q = make_quad(frame_number, 0, 0, 1, 1'b1);
+  for (int p = 0; p < QUAD_PIX; p++) begin
+    q.coord[p][CH_R].u = COORD_W'(64 * (37 + p) + 32);
+    q.coord[p][CH_R].v = COORD_W'(64 * 47 + 16 * p);
+    q.coord[p][CH_G].u = COORD_W'(64 * (53 + p) + 32);
+    q.coord[p][CH_G].v = COORD_W'(64 * 55 + 10 * p);
+    q.coord[p][CH_B].u = COORD_W'(64 * (13 + p) + 63);
+    q.coord[p][CH_B].v = COORD_W'(64 * 63 + 60 - 15 * p);
+  end
+  quad_queue.push_back(q);
+  wait_idle(5000);
+  report("straddle");
+  fetched = 0;
+  foreach (fetch_count[key]) begin
+    fetched++;
+    if (fetch_count[key] != 1) begin
+      fail($sformatf("tile %0d fetched %0d times", key, fetch_count[key]));
+    end
+  end
+  if (fetched != 12) begin
+    fail($sformatf("straddling quad fetched %0d tiles, expected 12", fetched));
+  end
+
+  // Random footprints, oversized windows, border mode and out-of-range pixels
+  test_name = "scatter";
+  clear_counts();
+  set_source(128, 96, BORDER_COLOR, 22, 7);
+  traffic(5, 80, 60, 1, 70, 60);
+  start_frame();
+  for (int k = 0; k < 600; k++) begin
+    q = make_quad(frame_number, k / 32, k % 32, 32, k == 0);
+    for (int p = 0; p < QUAD_PIX; p++) begin
+      int base_u;
+      int base_v;
+      base_u   = 64 * (int'($urandom % 150) - 11);
+      base_v   = 64 * (int'($urandom % 120) - 12);
+      q.oor[p] = ($urandom % 13) == 0;
+      for (int c = 0; c < NUM_CH; c++) begin
+        q.coord[p][c].u = COORD_W'(base_u + int'($urandom % ((k % 3 == 0) ? 900 : 200)));
+        q.coord[p][c].v = COORD_W'(base_v + int'($urandom % ((k % 3 == 0) ? 700 : 120)));
+      end
+    end
+    quad_queue.push_back(q);
+  end
+  wait_idle(200000);
+  report("scatter");
+  expect_event("split quad", ev_split);
+
+  test_name = "scatter_clamp";
+  clear_counts();
+  cfg.border_mode = BORDER_CLAMP;
+  start_frame();
+  for (int k = 0; k < 300; k++) begin
+    q = make_quad(frame_number, k / 32, k % 32, 32, k == 0);
+    for (int p = 0; p < QUAD_PIX; p++) begin
+      q.oor[p] = ($urandom % 17) == 0;
+      for (int c = 0; c < NUM_CH; c++) begin
+        q.coord[p][c].u = COORD_W'(64 * (int'($urandom % 160) - 16) + int'($urandom % 64));
+        q.coord[p][c].v = COORD_W'(64 * (int'($urandom % 130) - 16) + int'($urandom % 64));
+      end
+    end
+    quad_queue.push_back(q);
+  end
+  wait_idle(200000);
+  report("scatter_clamp");
+endtask
+
+// ============================================================================
+// Pinning and merging on pending tiles
+// ============================================================================
+task automatic test_merge();
+  int px[NUM_CH];
+  int py[NUM_CH];
+
+  test_name = "merge";
+  clear_counts();
+  set_source(256, 256, BORDER_CLAMP, 31, 0);
+  traffic(300, 400, 100, 1, 100, 100);
+  start_frame();
+
+  // Prefetched tiles still pending when demand reaches them
+  for (int k = 0; k < 4; k++) begin
+    prefetch(10, 10 + k);
+  end
+  repeat (20) @(posedge clk);
+  for (int k = 0; k < 40; k++) begin
+    px = '{81 + (k % 3), 82, 83};
+    py = '{81 + 8 * (k % 4), 90, 98};
+    quad_queue.push_back(point_quad(frame_number, k / 8, k % 8, px, py));
+  end
+  wait_idle(20000);
+  report("merge");
+  foreach (fetch_count[key]) begin
+    if (fetch_count[key] != 1) begin
+      fail($sformatf("pending tile %0d fetched %0d times", key, fetch_count[key]));
+    end
+  end
+endtask
+
+// ============================================================================
+// Demand and prefetch meeting in the allocation stage
+// ============================================================================
+int echo_pct;
+
+always @(posedge clk) begin
+  if (rst_n && echo_pct > 0) begin
+    for (int h = 0; h < CACHE_HALVES; h++) begin
+      if (u_dut.dir_port.req_valid[h] && u_dut.dir_port.req_ready[h] && ($urandom % 100) < echo_pct) begin
+        int tx;
+        int ty;
+        tx = int'(u_dut.dir_port.req_tx[h]);
+        ty = int'(u_dut.dir_port.req_ty[h]);
+        case ($urandom % 3)
+          0: prefetch(tx, ty);
+          1: prefetch(tx, (ty + 1) % (src_h / 8));
+          default: prefetch(tx, (ty + 5) % (src_h / 8));
+        endcase
+      end
+    end
+  end
+end
+
+task automatic test_demand_prefetch();
+  test_name = "demand_prefetch";
+  clear_counts();
+  set_source(512, 512, BORDER_CLAMP, 41, 17);
+  set_warp(4.0, 0.9, 128.0, 16.0, 300.0, 200.0, 0.003);
+  traffic(20, 150, 90, 1, 100, 90);
+  echo_pct = 70;
+  start_frame();
+  queue_frame_region(24, 64, 0);
+  // Prefetch ahead along the same rows
+  for (int k = 0; k < 200; k++) begin
+    prefetch(20 + (k % 40), 20 + k / 40);
+  end
+  wait_idle(200000);
+  echo_pct = 0;
+  wait (pref_queue[0].size() == 0 && pref_queue[1].size() == 0);
+  wait_idle(20000);
+  report("demand_prefetch");
+  expect_event("demand and prefetch merged in flight", ev_merge);
+  expect_event("lookup replayed on a set in flight", ev_replay_set);
+  expect_event("prefetch fill", count_prefetch_fill);
+endtask
+
+// ============================================================================
+// Full sets, pins and tiles held only by the recent-tile table
+// ============================================================================
+task automatic test_full_set();
+  int px[NUM_CH];
+  int py[NUM_CH];
+  int held_key;
+
+  test_name = "full_set";
+  clear_counts();
+  set_source(256, 512, BORDER_CLAMP, 51, 19);
+  traffic(20, 80, 100, 1, 100, 0);
+  start_frame();
+
+  // Every quad uses tile (4, 0) in red and a new row of column 4 in green
+  // and blue, so set 2 of half 0 overflows while (4, 0) stays in the table.
+  for (int k = 0; k < 60; k++) begin
+    px = '{33, 34 + (k % 3), 35};
+    py = '{2, 8 * (k + 1) + 2, 8 * (k + 1) + 3};
+    quad_queue.push_back(point_quad(frame_number, k / 16, k % 16, px, py));
+  end
+  repeat (3000) @(posedge clk);
+  if (expect_queue.size() == 0) begin
+    fail("no quad waiting behind the stopped sampler");
+  end
+  pix_ready_pct = 60;
+  wait_idle(100000);
+  report("full_set");
+  expect_event("lookup found no victim", ev_no_victim);
+  expect_event("table drained by a stalled lookup", ev_drain);
+  held_key = tile_key(4, 0);
+  if (fetch_count[held_key] != 1) begin
+    fail($sformatf("held tile fetched %0d times", fetch_count[held_key]));
+  end
+
+  // Two columns of one set with a slow sampler and random stalls
+  test_name = "full_set_random";
+  clear_counts();
+  set_source(2048, 256, BORDER_CLAMP, 52, 9);
+  traffic(5, 300, 80, 1, 100, 30);
+  start_frame();
+  for (int k = 0; k < 400; k++) begin
+    int col;
+    col = ($urandom % 2) ? 4 : 132;
+    px = '{
+        8 * col + int'($urandom % 8),
+        8 * col + int'($urandom % 8),
+        8 * (col + 128 * ($urandom % 2)) + 2
+    };
+    py = '{8 * int'($urandom % 30), 8 * int'($urandom % 30) + 3, 8 * int'($urandom % 30) + 1};
+    quad_queue.push_back(point_quad(frame_number, k / 16, k % 16, px, py));
+  end
+  wait_idle(300000);
+  report("full_set_random");
+endtask
+
+// ============================================================================
+// Debug reads of the store and the directory
+// ============================================================================
+task automatic check_debug_reads();
+  logic [AXI_DATA_W-1:0] data;
+  logic                  err;
+  int                    checked;
+
+  checked = 0;
+  foreach (slot_tile[slot]) begin
+    int tx;
+    int ty;
+    bit failed;
+    if (!slot_done[slot] || checked >= 60) begin
+      continue;
+    end
+    tx = slot_tile[slot] % 1024;
+    ty = slot_tile[slot] / 1024;
+    failed = tile_failed(tx, ty);
+    debug_read(DBG_DIRECTORY, slot, data, err);
+    if (err || data[1:0] != (failed ? 2'd3 : 2'd2) || int'(data[10:2]) != tx
+        || int'(data[19:11]) != ty) begin
+      fail($sformatf(
+           "directory slot %0d reads %h, expected tile (%0d, %0d)", slot, data[63:0], tx, ty));
+    end
+    if (!failed) begin
+      for (int plane = 0; plane < NUM_CH; plane++) begin
+        for (int pair = 0; pair < 4; pair++) begin
+          debug_read(DBG_TILE_STORE, (plane << 12) | (slot << 2) | pair, data, err);
+          for (int r = 0; r < 2; r++) begin
+            for (int c = 0; c < 8; c++) begin
+              int want;
+              want = texel(plane, 8 * tx + c, 8 * ty + 2 * pair + r);
+              if (err || int'(data[10*(8*r+c)+:10]) != want) begin
+                fail($sformatf(
+                     "store slot %0d plane %0d pair %0d texel %0d: %0d, expected %0d",
+                     slot,
+                     plane,
+                     pair,
+                     8 * r + c,
+                     data[10*(8*r+c)+:10],
+                     want
+                     ));
+              end
+            end
+          end
+        end
+      end
+    end
+    checked++;
+  end
+  if (checked == 0) begin
+    fail("no slot to read back");
+  end
+  debug_read(DBG_MEMORY, 0, data, err);
+  if (!err) begin
+    fail("memory target not refused");
+  end
+  debug_read(DBG_HDR_CACHE, 0, data, err);
+  if (!err) begin
+    fail("header target not refused");
+  end
+endtask
+
+task automatic test_debug();
+  test_name = "debug";
+  clear_counts();
+  set_source(512, 256, BORDER_CLAMP, 61, 5);
+  set_warp(2.0, 1.0, 128.0, 8.0, 200.0, 100.0, 0.0);
+  traffic(10, 60, 100, 1, 100, 100);
+  start_frame();
+  queue_frame_region(16, 64, 0);
+  // Reads stealing store cycles while the sampler runs
+  fork
+    begin
+      logic [AXI_DATA_W-1:0] data;
+      logic                  err;
+      for (int k = 0; k < 40; k++) begin
+        repeat ($urandom % 40) @(posedge clk);
+        debug_read(($urandom % 2) ? DBG_TILE_STORE : DBG_DIRECTORY, $urandom % 4096, data, err);
+        if (err) begin
+          fail("cache debug read refused");
+        end
+      end
+    end
+  join
+  wait_idle(100000);
+  check_debug_reads();
+  report("debug");
+endtask
+
+// ============================================================================
+// Abort in mid-frame
+// ============================================================================
+task automatic test_abort();
+  test_name = "abort";
+  clear_counts();
+  set_source(512, 512, BORDER_CLAMP, 71, 0);
+  set_warp(10.0, 0.8, 128.0, 16.0, 256.0, 256.0, 0.004);
+  traffic(20, 200, 80, 1, 100, 70);
+  start_frame();
+  queue_frame_region(32, 64, 0);
+  repeat (2500) @(posedge clk);
+  frame.abort <= 1'b1;
+  frame.run   <= 1'b0;
+  @(posedge clk);
+  quad_queue.delete();
+  @(posedge clk);
+  expect_queue.delete();
+  repeat (30) @(posedge clk);
+  if (pix.valid || quad.ready) begin
+    fail("cache active during abort");
+  end
+  wait (write_queue.size() == 0 && done_queue.size() == 0);
+  repeat (10) @(posedge clk);
+  expect_queue.delete();
+
+  // The next frame must come out exact
+  test_name = "abort_next";
+  clear_counts();
+  set_warp(-3.0, 1.2, 128.0, 16.0, 200.0, 300.0, 0.002);
+  start_frame();
+  queue_frame_region(16, 64, 0);
+  wait_idle(100000);
+  report("abort_next");
+endtask
+
+// ============================================================================
+// Reset in mid-traffic with a quad offered as it ends
+// ============================================================================
+task automatic test_reset();
+  longint taken;
+  test_name = "reset";
+  clear_counts();
+  set_source(512, 512, BORDER_CLAMP, 81, 23);
+  set_warp(6.0, 0.9, 128.0, 16.0, 256.0, 256.0, 0.003);
+  traffic(10, 100, 80, 1, 100, 80);
+  start_frame();
+  queue_frame_region(16, 64, 0);
+  repeat (1500) @(posedge clk);
+  rst_n <= 1'b0;
+  @(posedge clk);
+  quad_queue.delete();
+  repeat (2) @(posedge clk);
+  expect_queue.delete();
+  fill_reset();
+  frame.run <= 1'b0;
+  queue_frame_region(8, 64, 0);
+  offer_at_release = 1'b1;
+  repeat (8) @(posedge clk);
+  if (quad.ready || pix.valid || fill_req.valid) begin
+    fail("cache port active in reset");
+  end
+  taken = quads_in;
+  rst_n     <= 1'b1;
+  frame.run <= 1'b1;
+  @(posedge clk);
+  #1;
+  if (quads_in != taken + 1) begin
+    fail("quad not taken in the first clock after reset");
+  end
+  offer_at_release = 1'b0;
+  wait_idle(100000);
+  report("reset");
+endtask
+
+// ============================================================================
+// A frame of more than 8,192 quads
+// ============================================================================
+task automatic test_frame();
+  longint retired;
+
+  test_name = "frame";
+  clear_counts();
+  set_source(512, 512, BORDER_CLAMP, 91, 29);
+  set_warp(3.0, 1.0, 128.0, 80.0, 256.0, 256.0, 0.002);
+  traffic(10, 120, 90, 1, 100, 90);
+  start_frame();
+  queue_frame_region(160, 64, 0);
+  wait_idle(500000);
+  retired = longint'(u_dut.retire.retired);
+  report("frame");
+  $display("frame: retire count %0d at the end of the frame", retired);
+  if (retired <= 8192) begin
+    fail($sformatf("frame retired only %0d quads", retired));
+  end
+endtask
+
+// ============================================================================
+// Rate
+// ============================================================================
+task automatic measure_rate(string name, int lines, int quads_per_line);
+  real rate_cold;
+  real rate_warm;
+  test_name = name;
+  clear_counts();
+  start_frame();
+  queue_frame_region(lines, quads_per_line, 0);
+  wait_idle(200000);
+  rate_cold = real'(quads_in) / real'(last_accept - first_accept + 1);
+  report({name, "_cold"});
+  clear_counts();
+  queue_frame_region(lines, quads_per_line, 0);
+  wait_idle(200000);
+  rate_warm = real'(quads_in) / real'(last_accept - first_accept + 1);
+  report({name, "_warm"});
+  $display("RATE %s: %.3f quads per clock cold, %.3f warm (target 1.000)", name, rate_cold,
+           rate_warm);
+  if (rate_warm < 1.0) begin
+    fail($sformatf("warm rate %.3f below one quad per clock", rate_warm));
+  end
+endtask
+
+task automatic test_rate();
+  set_source(512, 512, BORDER_CLAMP, 101, 0);
+  set_warp(10.0, 0.8, 128.0, 8.0, 256.0, 256.0, 0.004);
+  traffic(20, 60, 100, 1, 100, 100);
+  measure_rate("rate_roll10", 16, 64);
+
+  set_source(1024, 512, BORDER_CLAMP, 102, 0);
+  set_affine(2.0, 0.0, 20.0, 0.67, 1.0, 30.0);
+  traffic(20, 60, 100, 1, 100, 100);
+  measure_rate("rate_limit", 16, 32);
+endtask
+
+// ============================================================================
+// Counterexamples of the slot protocol
+// ============================================================================
+// Each test below replays one trace of the protocol model on the RTL.
+
+// Directory lookups per tile
+int dir_lookups[int];
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    for (int h = 0; h < CACHE_HALVES; h++) begin
+      if (u_dut.dir_port.req_valid[h] && u_dut.dir_port.req_ready[h]) begin
+        int key;
+        key = tile_key(int'(u_dut.dir_port.req_tx[h]), int'(u_dut.dir_port.req_ty[h]));
+        dir_lookups[key]++;
+      end
+    end
+  end
+end
+
+longint ev_hit_replaced;
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    for (int h = 0; h < CACHE_HALVES; h++) begin
+      if (h == 0) begin
+        ev_hit_replaced += longint'(u_dut.u_dir.g_half[0].w_replay && u_dut.u_dir.g_half[0].hit
+                                    && u_dut.u_dir.g_half[0].same_set && u_dut.u_dir.g_half[0].last_alloc
+                                    && u_dut.u_dir.g_half[0].hit_way == u_dut.u_dir.g_half[0].last_way);
+      end
+    end
+  end
+end
+
+// Quad sampling tile (tx, ty) of half 0 in all channels, or three tiles
+task automatic tile_quad(int line, int qx, int tx[NUM_CH], int ty[NUM_CH]);
+  int px[NUM_CH];
+  int py[NUM_CH];
+  for (int c = 0; c < NUM_CH; c++) begin
+    px[c] = 8 * tx[c] + 2;
+    py[c] = 8 * ty[c] + 2;
+  end
+  quad_queue.push_back(point_quad(frame_number, line, qx, px, py));
+endtask
+
+// Push the table's entries of half 0 out through other sets
+task automatic churn_table(int line);
+  for (int k = 0; k < 20; k++) begin
+    tile_quad(line, k, '{20 + 2 * k, 20 + 2 * k, 20 + 2 * k}, '{30, 30, 30});
+  end
+endtask
+
+task automatic cex_start(string name, int seed);
+  test_name = name;
+  clear_counts();
+  dir_lookups.delete();
+  ev_hit_replaced = 0;
+  set_source(512, 512, BORDER_CLAMP, seed, 0);
+  traffic(10, 20, 100, 1, 100, 100);
+  start_frame();
+endtask
+
+task automatic cex_hit_on_replaced_way();
+  cex_start("cex_hit_on_replaced_way", 201);
+  tile_quad(0, 0, '{4, 4, 4}, '{0, 0, 0});
+  wait_idle(5000);
+  tile_quad(1, 0, '{4, 4, 4}, '{1, 1, 1});
+  wait_idle(5000);
+  churn_table(2);
+  wait_idle(20000);
+  // Six ways pinned by records held at the sampler
+  pix_ready_pct = 0;
+  for (int k = 2; k < 8; k++) begin
+    tile_quad(3, k, '{4, 4, 4}, '{k, k, k});
+  end
+  repeat (400) @(posedge clk);
+  // A replaces B, B replays and takes the remaining way
+  tile_quad(10, 0, '{4, 4, 4}, '{8, 0, 8});
+  repeat (400) @(posedge clk);
+  pix_ready_pct = 100;
+  wait_idle(20000);
+  report(test_name);
+  expect_event("hit on the way being replaced", ev_hit_replaced);
+  if (fetch_count[tile_key(4, 0)] != 2) begin
+    fail($sformatf("tile B fetched %0d times, expected 2", fetch_count[tile_key(4, 0)]));
+  end
+endtask
+
+task automatic cex_stale_directory_read();
+  cex_start("cex_stale_directory_read", 202);
+  pix_ready_pct = 0;
+  for (int k = 0; k < 7; k++) begin
+    tile_quad(0, k, '{4, 4, 4}, '{k, k, k});
+  end
+  repeat (400) @(posedge clk);
+  // Prefetch B to the same set lands right behind demand A
+  echo_tx = 4;
+  echo_ty = 7;
+  tile_quad(1, 0, '{4, 4, 4}, '{7, 7, 7});
+  repeat (400) @(posedge clk);
+  pix_ready_pct = 100;
+  wait_idle(20000);
+  report(test_name);
+  expect_event("prefetch replayed behind the allocation", ev_replay_set);
+  if (fetch_count.exists(tile_key(4, 9))) begin
+    fail("prefetch B found a victim in a set of pinned and pending ways");
+  end
+endtask
+
+task automatic cex_stall_without_table_writeback();
+  test_name = "cex_stall_without_table_writeback";
+  test_full_set();
+endtask
+
+task automatic cex_table_writeback_pin_regression();
+  cex_start("cex_table_writeback_pin_regression", 203);
+  traffic(60, 80, 100, 1, 100, 100);
+  tile_quad(0, 0, '{4, 4, 4}, '{0, 0, 0});
+  tile_quad(0, 1, '{4, 6, 4}, '{0, 0, 0});
+  tile_quad(0, 2, '{4, 4, 4}, '{0, 0, 0});
+  churn_table(1);
+  wait_idle(20000);
+  report(test_name);
+  if (dir_lookups[tile_key(4, 0)] != 1) begin
+    fail($sformatf("tile A looked up %0d times in the directory", dir_lookups[tile_key(4, 0)]));
+  end
+endtask
+
+// Quads from the replaying one to the newest need `tiles` tiles of one set
+task automatic younger_run(int tiles, output bit stalled);
+  int last_out;
+  int quiet;
+  for (int k = 0; k < tiles; k += 3) begin
+    tile_quad(0, k / 3, '{4, 4, 4}, '{k % tiles, (k + 1) % tiles, (k + 2) % tiles});
+    tile_quad(0, 8 + k / 3, '{4, 4, 4}, '{0, 1, 2});
+  end
+  stalled  = 1'b0;
+  last_out = 0;
+  quiet    = 0;
+  while (quiet < 3000 && (quad_queue.size() > 0 || expect_queue.size() > 0 || busy)) begin
+    @(posedge clk);
+    if (quads_out != last_out) begin
+      last_out = quads_out;
+      quiet    = 0;
+    end else begin
+      quiet++;
+    end
+  end
+  if (quiet >= 3000) begin
+    stalled = 1'b1;
+    frame.abort <= 1'b1;
+    frame.run   <= 1'b0;
+    @(posedge clk);
+    quad_queue.delete();
+    repeat (2) @(posedge clk);
+    expect_queue.delete();
+    wait (write_queue.size() == 0 && done_queue.size() == 0);
+  end
+endtask
+
+task automatic cex_younger_quad_takes_last_way();
+  bit stalled;
+  cex_start("cex_younger_quad_8", 204);
+  traffic(200, 300, 100, 1, 100, 100);
+  younger_run(8, stalled);
+  report(test_name);
+  if (stalled) begin
+    fail("eight tiles of one set did not complete");
+  end
+  cex_start("cex_younger_quad_9", 205);
+  traffic(200, 300, 100, 1, 100, 100);
+  younger_run(9, stalled);
+  report(test_name);
+  $display("%s: %s", test_name, stalled ? "stalled, recovered by abort and flush" : "completed");
+  cex_start("cex_younger_quad_after", 206);
+  queue_frame_region(4, 16, 0);
+  wait_idle(20000);
+endtask
+
+task automatic cex_flush_with_read_in_flight();
+  cex_start("cex_flush_with_read_in_flight", 207);
+  set_warp(10.0, 0.8, 128.0, 16.0, 256.0, 256.0, 0.004);
+  traffic(200, 400, 100, 1, 100, 100);
+  queue_frame_region(8, 64, 0);
+  repeat (300) @(posedge clk);
+  // Completions after the abort are dropped by the fill path
+  frame.abort <= 1'b1;
+  frame.run   <= 1'b0;
+  drop_fills = 1'b1;
+  @(posedge clk);
+  quad_queue.delete();
+  repeat (2) @(posedge clk);
+  expect_queue.delete();
+  wait (write_queue.size() == 0 && done_queue.size() == 0);
+  drop_fills = 1'b0;
+  test_name  = "cex_flush_next_frame";
+  clear_counts();
+  start_frame();
+  queue_frame_region(8, 64, 0);
+  wait_idle(50000);
+  report(test_name);
+endtask
+
+// Tickets wrap while fills are in flight, and a held record sees it
+task automatic cex_ticket_wrap();
+  cex_start("cex_ticket_wrap", 208);
+  set_source(2048, 2048, BORDER_CLAMP, 208, 0);
+  traffic(30, 90, 100, 1, 100, 100);
+  for (int k = 0; k < 23000; k++) begin
+    int tx[NUM_CH];
+    int ty[NUM_CH];
+    for (int c = 0; c < NUM_CH; c++) begin
+      tx[c] = int'($urandom % 256);
+      ty[c] = int'($urandom % 256);
+    end
+    tile_quad(k / 64, k % 64, tx, ty);
+  end
+  wait_idle(2000000);
+  report(test_name);
+  if (fills_issued <= 65536) begin
+    fail($sformatf("only %0d fills, the ticket did not wrap", fills_issued));
+  end
+endtask
+
+// ============================================================================
+// Dispatch
+// ============================================================================
+task automatic run_one(string name);
+  case (name)
+    "warp": test_warp();
+    "straddle": test_straddle();
+    "merge": test_merge();
+    "demand_prefetch": test_demand_prefetch();
+    "full_set": test_full_set();
+    "debug": test_debug();
+    "abort": test_abort();
+    "reset": test_reset();
+    "frame": test_frame();
+    "rate": test_rate();
+    "cex_hit_on_replaced_way": cex_hit_on_replaced_way();
+    "cex_stale_directory_read": cex_stale_directory_read();
+    "cex_stall_without_table_writeback": cex_stall_without_table_writeback();
+    "cex_table_writeback_pin_regression": cex_table_writeback_pin_regression();
+    "cex_younger_quad_takes_last_way": cex_younger_quad_takes_last_way();
+    "cex_flush_with_read_in_flight": cex_flush_with_read_in_flight();
+    "cex_ticket_wrap": cex_ticket_wrap();
+    default: fail($sformatf("unknown test %s", name));
+  endcase
+endtask
+
+task automatic run_tests(string name);
+  string names[$];
+  if (name == "all") begin
+    names = '{
+        "straddle",
+        "merge",
+        "warp",
+        "demand_prefetch",
+        "full_set",
+        "debug",
+        "abort",
+        "reset",
+        "frame",
+        "cex_hit_on_replaced_way",
+        "cex_stale_directory_read",
+        "cex_stall_without_table_writeback",
+        "cex_table_writeback_pin_regression",
+        "cex_younger_quad_takes_last_way",
+        "cex_flush_with_read_in_flight",
+        "cex_ticket_wrap"
+    };
+  end else if (name == "cex") begin
+    names = '{
+        "cex_hit_on_replaced_way",
+        "cex_stale_directory_read",
+        "cex_stall_without_table_writeback",
+        "cex_table_writeback_pin_regression",
+        "cex_younger_quad_takes_last_way",
+        "cex_flush_with_read_in_flight",
+        "cex_ticket_wrap"
+    };
+  end else begin
+    names = '{name};
+  end
+  foreach (names[k]) begin
+    run_one(names[k]);
+  end
+  test_name = name;
+endtask

@@ -1,0 +1,16 @@
+rtl/pa_cache_pkg.sv
+rtl/pa_rec_if.sv
+rtl/pa_pass_if.sv
+rtl/pa_dir_if.sv
+rtl/pa_store_rd_if.sv
+rtl/pa_retire_if.sv
+rtl/pa_unit_dbg_if.sv
+rtl/pa_tile_window.sv
+rtl/pa_tile_lookup.sv
+rtl/pa_tile_dir.sv
+rtl/pa_sample_queue.sv
+rtl/pa_tile_store.sv
+rtl/pa_bilinear.sv
+rtl/pa_sampler.sv
+rtl/pa_cache_dbg.sv
+rtl/pa_cache.sv
