@@ -358,6 +358,11 @@ k   Name              Counts
 19  QUADS_OUT         quads written into the output FIFO
 === ================= =========================================================
 
+LOOKUPS, MISSES and PREFETCH_FILLS can count one event in each half in the
+same clock. The second is then counted in a later clock, so these counters
+can lag until the lookup rate falls below one per clock. LOOKUP_STALLS counts
+core clocks in which a quad was offered to the cache and not taken.
+
 4.2.5 Debug readback
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -807,8 +812,8 @@ sets, and the set of tile (tx, ty) within its half is floor(tx / 2) mod 64.
 14.2 Slot protocol
 ------------------
 
-The slot protocol, its allocation rules and the results of its model checking
-are given in the section Tile Cache Protocol below.
+The slot protocol, its allocation rules, the set occupancy check and the
+results of its model checking are given in section 17.
 
 14.3 Store
 ----------
@@ -835,6 +840,47 @@ Bits     Field        Meaning
 59       HELD         held by the recent-tile table
 60       PREFETCHED   filled by prefetch and not yet referenced by demand
 ======== ============ =========================================================
+
+14.5 Lookup windows
+-------------------
+
+For each channel the lookup forms the window that holds the four texel pairs
+of a quad after the clamp of section 9. A pixel that is out of range, or
+whose four texels all lie outside the image in border mode, does not widen
+the window. When the window of some channel is wider than 8 columns or taller
+than 4 rows, the quad is looked up and sampled one pixel at a time, as four
+records, and its output is unchanged. Tiles outside the image are never
+read. The records of a quad share its sequence number, and the quad retires
+with its last record.
+
+Each half has a recent-tile table of 16 entries. The lookup completes one
+quad per clock and half while it needs at most one directory lookup in that
+half, and it issues the lookups of the next quad in a half while the current
+one completes. A quad that needs more lookups takes one clock per lookup.
+
+14.6 Replacement
+----------------
+
+Every slot keeps the output line of its last touch. Demand lookups, prefetch
+hits and table write-backs touch a slot. The victim is the first invalid way,
+otherwise the eligible way with the oldest touch, the lowest way on a tie.
+When every eligible way was touched in the current or the previous line, the
+set holds more live tiles than ways, and the way allocated last in the set is
+taken if it is eligible, so the older residents stay. Prefetches are refused
+while 384 slots are PREFETCHED.
+
+14.7 Sampling
+-------------
+
+The sampler takes records in order and reads the store once the record's
+ticket is outside the in-flight window. It waits one clock for each clock in
+which a fill writes a half that the record reads, and for each debug read of
+the store. The error flag of an output pixel is set when any of the four
+texels of any channel that the filter reads comes from a tile whose fill
+failed. A texel outside the image in border mode does not set it, and an
+out-of-range pixel never has it set. A debug read of store plane 3 returns
+zero. A directory readback reflects every update up to the clock before its
+response.
 
 15. Requests That Meet
 ======================
@@ -884,3 +930,238 @@ to 1.3, when every slice's latched pose either was committed at least 4 line
 times before its latch, or displaces every source position of the slice's
 first 4 lines by at most 8 texels from the pose committed 4 line times before
 the latch.
+
+17. Tile Cache Protocol
+=======================
+
+The tile cache of an eye holds 1,024 decompressed tiles in two directory
+halves of 512 slots. Half h holds the tiles whose column has parity h. Each
+half is 8-way set-associative with 64 sets and has its own lookup pipeline.
+The two halves share the ticket counter and the fill path. A slot holds one
+tile, its state, its fill ticket, a pin, a HELD bit, a PREFETCHED bit and
+replacement state.
+
+17.1 Slot states
+----------------
+
+The states of a slot and their transitions are listed in the following
+table.
+
+========= ================================================== ========
+From      Event                                              To
+========= ================================================== ========
+invalid   allocated by a demand or prefetch miss             pending
+valid     chosen as victim                                   pending
+error     chosen as victim                                   pending
+pending   its ticket completes with data                     valid
+pending   its ticket completes after a header or data error  error
+any       frame flush                                        invalid
+========= ================================================== ========
+
+A way is eligible as a victim when it is invalid, or when it is not pending,
+its HELD bit is clear and it is not pinned. The way hit by the previous write
+stage of the half is never eligible. Only an allocation changes a slot's tile,
+and a slot is never allocated while a queued quad, a table entry or a fill
+still refers to it.
+
+17.2 Lookup pipeline
+--------------------
+
+Each half takes one request per clock through three stages, which are listed
+in the following table.
+
+======== =====================================================================
+Stage    Work
+======== =====================================================================
+Issue    recent-tile table probe for demand references, then one request is
+         chosen: a replayed request first, then demand, then debug, then
+         prefetch
+Read     the set of the request is read
+Write    the request is compared with the set as read and with the result of
+         the previous write stage, decided and written
+======== =====================================================================
+
+The write of the previous clock is the only allocation or pin that the read
+stage could not see, so the write stage keeps that result (set, tag, way,
+allocation and ticket) and decides by the first case that applies in the
+following table.
+
+================================================== ===========================
+Case                                               Outcome
+================================================== ===========================
+Same tile as the previous allocation               merge onto its slot and
+                                                   ticket
+Same set as the previous allocation                replay, also for a hit
+Tile present in the set as read                    hit, with the slot's
+                                                   ticket if pending
+Miss, eligible way, fill queue has room            allocate the victim, next
+                                                   ticket
+Demand miss, no eligible way or no room            replay and stall
+                                                   write-back
+Prefetch miss, no eligible way, no room or at cap  dropped
+================================================== ===========================
+
+A replayed request reads its set again in the next clock, and every request
+behind it in the half is read again after it, so requests leave the write
+stage in order. A merge applies to demand and prefetch alike. A demand
+request that merges onto a prefetch allocation pins the slot and clears
+PREFETCHED, and a prefetch that merges onto any allocation is complete.
+Merging is a shortcut, because the replay rule alone keeps the protocol
+correct.
+
+An allocation writes the whole entry. A demand hit or merge writes only the
+pin, PIN_VALID, HELD and PREFETCHED fields. A demand request sets the pin to
+its quad's sequence number and sets PIN_VALID and HELD. A prefetch
+allocation sets PREFETCHED and leaves the slot unpinned.
+
+17.3 Pins and retire
+--------------------
+
+Quad sequence numbers count the quads of a frame from 0 in 22 bits, and the
+retire count is the number of quads whose last record has read the store. A
+slot is pinned while PIN_VALID is set and its pin is not below the retire
+count. Pins are written by the write stage and by table write-backs, and a
+pin never decreases within a frame. The frame flush clears every pin, so the
+comparison never wraps.
+
+A quad can be stalled only by ways pinned by itself or by later quads, since
+earlier quads retire. Progress therefore requires that the quads from the
+oldest one with an unresolved reference to the newest one issued use at most
+8 tiles of one set. The issue stage stops while a request replays, so this
+run of quads is short. Over the occupancy sweep of section 17.7, runs of 32
+output pixels taken every 16 pixels use at most 4 tiles of one set. A run
+that needs more stalls the lookup until the underflow abort, without wrong
+data.
+
+17.4 Recent-tile table and HELD
+-------------------------------
+
+Each half keeps a table of 16 recently used tiles with their slot, newest
+ticket and newest sequence number. A demand reference that hits the table
+takes the slot from it and makes its own quad the entry's newest user. A
+reference that misses takes an entry when its request is issued. The entry
+waits for the directory answer, and every later reference to the tile takes
+the slot from that answer. A waiting entry is never replaced, so one lookup
+per tile is in flight, and pins only grow.
+
+The write of the request sets HELD on the slot. An entry that leaves the
+table writes back, in one write, its newest sequence number as the pin with
+PIN_VALID, and clears HELD. While a demand request replays for lack of an
+eligible way, the half writes back one ready entry per clock that the
+stalled quad does not use. The frame flush clears the table without write
+backs.
+
+17.5 Fill tickets
+-----------------
+
+Every allocation takes the next ticket from a 16-bit counter, half 0 first
+when both halves allocate in one clock. Fills complete strictly in ticket
+order, and at most 1,024 tickets are in flight (one per pending slot). The
+fill ring hands out its 48 entries with its own pointer in ticket order,
+because 65,536 is not a multiple of 48.
+
+A record carries the newest in-flight ticket among its tiles. Ticket a is
+newer than ticket b when (a - completed) mod 65,536 is larger. With next the
+next ticket to be issued, a record is ready when its ticket t lies outside
+the in-flight window.
+
+.. code-block:: none
+
+   ready = ((t - completed) mod 65,536) >= ((next - completed) mod 65,536)
+
+After a wrap, a completed ticket can re-enter the window. The record then
+waits until the fills in flight at that time complete, never longer, and its
+data stays correct. With 16-bit tickets this needs 64,512 fills during one
+record's stay in the sample queue.
+
+17.6 Flush and abort
+--------------------
+
+At an abort the sample queue and the directory request queues are discarded,
+fill responses that arrive afterwards are dropped and the fill ring releases
+nothing more. The flush that follows waits until no read is in flight. It
+sets every slot invalid with its pin, HELD and PREFETCHED cleared, clears the
+recent-tile table, sets the ticket counter, the completed count and the ring
+pointers to 0 and empties the header cache. A header sector with a waiting
+fill is not replaced.
+
+17.7 Set index and occupancy
+----------------------------
+
+Within a half the set of a tile is (tile column >> 1) mod 64. The column
+modulo 64 would leave half the sets of each half unused, because a half holds
+only one column parity. The index was checked by ``make occupancy``, which
+counts the tiles live in each set between the sampler's position and a point
+4 lines and 2,048 pixels ahead of it. The sweep covers output and source
+3072 x 3072, roll 0 to 10 degrees in steps of 0.5, scale 0.8 to 1.3 in steps
+of 0.1, a barrel mesh of 40 pixels at the corner, R and B scaled by +0.5 % and
+-0.5 % about the center, clamp mode and 8 consecutive sampler lines at 5
+places in the frame, at steps of 512 pixels. The worst set over roll at each
+scale is given in the following table, for the index above (b), for column
+mod 64 (a) and for ((column >> 1) + row) mod 64 (c).
+
+===== ======= ======= =======
+Scale (a)     (b)     (c)
+===== ======= ======= =======
+0.8   31      22      13
+0.9   25      16      12
+1.0   21      14      12
+1.1   24      13      14
+1.2   23      12      12
+1.3   19      12      12
+===== ======= ======= =======
+
+Index (b) exceeds 8 ways, and ``make occupancy`` fails. Two effects cause
+this. At scales below 1 the clamp maps the rows of a line beyond the source
+edge onto one tile column, which puts up to 15 of them in one set. At the top
+and bottom of the frame the chromatic spread adds tile rows, and a half then
+has up to 633 live tiles for its 512 slots. Index (c) spreads the clamped
+column, but no index can fit 8 ways while the live band exceeds the half.
+Overflow costs refetches and not correctness, because replacement keeps the
+older residents of a crowded set, and progress depends only on the bound of
+section 17.3, which holds with 4 tiles. The set index, the prefetch lead and
+the cache size are therefore open.
+
+17.8 Model checking
+-------------------
+
+The slot protocol was checked with two Murphi models, which ``make model``
+builds and runs. A message-level model covers lookup, prefetch, the fill
+path with header and data errors and responses in any order, the fill ring,
+ticket wrap, retire, eviction, flush and abort. A clock-level model covers
+one half's lookup pipeline with its table, replay, merge, pin and HELD
+writes and write-backs. Both check ownership, data, fill order and progress,
+and both end with no error. Their sizes and results are given in the
+following table.
+
+=============== ============================================== ========= ========
+Model           Size                                           States    Run time
+=============== ============================================== ========= ========
+Message level   1 set x 2 ways, 3 tags, 3 records, ring of 2,  649,118   28 s
+                tickets modulo 3
+Lookup pipeline 1 set x 2 ways, 3 tags, 3 quads, table of 2,   4,247,263 183 s
+                ring of 2
+=============== ============================================== ========= ========
+
+The message model keeps one set, because two sets did not finish within 10
+minutes. Neither model covers replacement order (any eligible way is tried),
+AXI IDs and beats, the decoder or the store banks. The pipeline model leaves
+out read errors, abort and debug reads, and its inputs keep to the progress
+bound of section 17.3.
+
+Each trace that the models found while these rules were settled is kept as a
+directed test case, with the rule that it led to, as listed in the following
+table.
+
+================================== ===========================================
+Case                               Rule
+================================== ===========================================
+stale_directory_read               compare with the previous write stage
+hit_on_replaced_way                replay a hit after an allocation in the set
+younger_quad_takes_last_way        progress bound on the lookup run
+table_writeback_pin_regression     table entry taken at issue
+stale_ticket_after_wrap            ready test by in-flight window
+ring_entry_across_ticket_wrap      fill ring keeps its own pointer
+flush_with_read_in_flight          flush waits for reads in flight
+stall_without_table_writeback      stall write-back of unused entries
+================================== ===========================================

@@ -1,0 +1,340 @@
+// ============================================================================
+// pa_tb_axi_mem.sv : AXI4 read subordinate model of one eye
+// ============================================================================
+
+module pa_tb_axi_mem
+  import pa_tb_pkg::*;
+#(
+    parameter int EYE = 0
+) (
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic         arvalid,
+    output logic         arready,
+    input  logic [ 39:0] araddr,
+    input  logic [  5:0] arid,
+    input  logic [  7:0] arlen,
+    input  logic [  2:0] arsize,
+    input  logic [  1:0] arburst,
+    input  logic         arlock,
+    input  logic [  3:0] arcache,
+    input  logic [  2:0] arprot,
+    input  logic [  3:0] arqos,
+    output logic         rvalid,
+    input  logic         rready,
+    output logic [255:0] rdata,
+    output logic [  5:0] rid,
+    output logic [  1:0] rresp,
+    output logic         rlast
+);
+
+  localparam int MEM_WORDS = 2 ** MEM_WORD_BITS;
+  localparam longint MEM_BYTES = longint'(MEM_WORDS) * 32;
+
+  typedef enum logic [1:0] {
+    RESP_OKAY   = 2'b00,
+    RESP_EXOKAY = 2'b01,
+    RESP_SLVERR = 2'b10,
+    RESP_DECERR = 2'b11
+  } resp_e;
+
+  class pa_tb_read;
+    int id;
+    longint address;
+    int beats;
+    int sent;
+    longint ready_ps;
+    int frame;
+    resp_e resp[16];
+  endclass
+
+  logic [255:0] mem[MEM_WORDS];
+
+  pa_tb_read pending[$];
+  pa_tb_read current;
+  bit id_busy[64];
+
+  pa_tb_rng rng;
+  pa_tb_eye_cfg cfg;
+  int ar_ready_pct;
+  int r_idle_pct;
+  int exokay_pct;
+  longint stall_until_ps;
+
+  logic reset_seen;
+  logic reset_seen_prev;
+  logic ar_wait;
+  logic [39:0] ar_addr_q;
+  logic [5:0] ar_id_q;
+  logic [7:0] ar_len_q;
+  logic beat_out;
+
+  initial begin
+    string path;
+    arready = 1'b0;
+    rvalid = 1'b0;
+    rdata = '0;
+    rid = '0;
+    rresp = '0;
+    rlast = 1'b0;
+    reset_seen = 1'b0;
+    reset_seen_prev = 1'b0;
+    ar_wait = 1'b0;
+    ar_addr_q = '0;
+    ar_id_q = '0;
+    ar_len_q = '0;
+    beat_out = 1'b0;
+    current = null;
+    stall_until_ps = 0;
+    foreach (id_busy[i]) id_busy[i] = 1'b0;
+
+    wait (case_loaded);
+    cfg = tb_case.eye[EYE];
+    rng = new(seed * 7 + 101 + 64'(EYE));
+    if (!$value$plusargs("ar_ready_pct=%d", ar_ready_pct)) ar_ready_pct = 70;
+    if (!$value$plusargs("r_idle_pct=%d", r_idle_pct)) r_idle_pct = 0;
+    if (!$value$plusargs("exokay_pct=%d", exokay_pct)) exokay_pct = 0;
+    path = $sformatf("%s/mem_eye%0d.hex", case_dir, EYE);
+    $readmemh(path, mem);
+    tb_note($sformatf(
+            "eye %0d memory loaded from %s, latency %0d to %0d ns, reorder %0b, %s",
+            EYE,
+            path,
+            cfg.latency_min_ns,
+            cfg.latency_max_ns,
+            cfg.reorder,
+            cfg.interleave ? "interleave" : "no interleave"
+            ));
+  end
+
+  // ==========================================================================
+  // Address decode and error injection
+  // ==========================================================================
+
+  function automatic bit in_memory(longint address);
+    return address >= 0 && address < MEM_BYTES;
+  endfunction
+
+  function automatic resp_e beat_resp(longint address, int frame);
+    foreach (cfg.errs[i]) begin
+      if (address >= cfg.errs[i].lo && address < cfg.errs[i].hi &&
+          frame >= cfg.errs[i].first_frame && frame <= cfg.errs[i].last_frame)
+        return cfg.errs[i].decerr ? RESP_DECERR : RESP_SLVERR;
+    end
+    if (!in_memory(address)) return RESP_DECERR;
+    if (exokay_pct > 0 && rng.chance(exokay_pct)) return RESP_EXOKAY;
+    return RESP_OKAY;
+  endfunction
+
+  function automatic string ar_text();
+    return $sformatf("eye %0d AR id %0d addr %h len %0d", EYE, arid, araddr, arlen);
+  endfunction
+
+  // ==========================================================================
+  // Manager-side protocol checks on an accepted address
+  // ==========================================================================
+
+  function automatic void check_ar();
+    client_e client = client_of_id(int'(arid));
+    int beats = int'(arlen) + 1;
+    if (arsize != 3'b101) tb_error($sformatf("%s arsize %0d", ar_text(), arsize));
+    if (arburst != 2'b01) tb_error($sformatf("%s arburst %0d", ar_text(), arburst));
+    if (arlock != 1'b0 || arcache != 4'b0011 || arprot != 3'b000 || arqos != 4'b0000)
+      tb_error($sformatf(
+               "%s attributes lock %0b cache %h prot %h qos %h",
+               ar_text(),
+               arlock,
+               arcache,
+               arprot,
+               arqos
+               ));
+    if (araddr[4:0] != 5'd0) tb_error($sformatf("%s not 32-byte aligned", ar_text()));
+    if (arlen > 8'd15) tb_error($sformatf("%s longer than 16 beats", ar_text()));
+    if (int'(araddr[11:0]) + 32 * beats > 4096)
+      tb_error($sformatf("%s crosses a 4 KB boundary", ar_text()));
+    if (id_busy[arid]) tb_error($sformatf("%s reuses an outstanding ID", ar_text()));
+    case (client)
+      CLIENT_TILE: begin
+        if (beats > 8) tb_error($sformatf("%s tile read over 8 beats", ar_text()));
+        if (araddr[7:0] != 8'd0) tb_error($sformatf("%s tile read not at a slot", ar_text()));
+      end
+      CLIENT_HEADER, CLIENT_DEBUG: begin
+        if (beats != 1) tb_error($sformatf("%s must be a single beat", ar_text()));
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void accept_ar();
+    pa_tb_read read = new();
+    client_e client = client_of_id(int'(arid));
+    longint latency_ps;
+    longint now = now_ps();
+
+    check_ar();
+    read.id = int'(arid);
+    read.address = longint'(araddr);
+    read.beats = int'(arlen) + 1;
+    read.sent = 0;
+    read.frame = disp_frame < 0 ? 0 : disp_frame;
+    latency_ps = rng.range(cfg.latency_min_ns * 1000, cfg.latency_max_ns * 1000);
+    read.ready_ps = now + latency_ps;
+    for (int beat = 0; beat < read.beats; beat++) begin
+      longint beat_address = read.address + 32 * beat;
+      read.resp[beat] = beat_resp(beat_address, read.frame);
+      if (!in_memory(beat_address) && read.resp[beat] == RESP_DECERR) begin
+        bit injected = 1'b0;
+        foreach (cfg.errs[i]) begin
+          if (beat_address >= cfg.errs[i].lo && beat_address < cfg.errs[i].hi) injected = 1'b1;
+        end
+        if (!injected) tb_error($sformatf("%s beat %0d outside the eye memory", ar_text(), beat));
+      end
+    end
+    id_busy[read.id] = 1'b1;
+    pending.push_back(read);
+
+    bytes_read[frame_key(EYE, read.frame)*CLIENTS+int'(client)] += 32 * read.beats;
+  endfunction
+
+  // ==========================================================================
+  // Response scheduling
+  // ==========================================================================
+
+  function automatic pa_tb_read pick_read();
+    pa_tb_read candidates[$];
+    longint now = now_ps();
+    bit unstarted_taken = 1'b0;
+
+    if (!cfg.interleave && current != null) return current;
+
+    foreach (pending[i]) begin
+      if (pending[i].sent > 0) begin
+        candidates.push_back(pending[i]);
+      end else if (cfg.reorder) begin
+        if (pending[i].ready_ps <= now) candidates.push_back(pending[i]);
+      end else if (!unstarted_taken) begin
+        // In order: only the oldest unstarted read may begin
+        unstarted_taken = 1'b1;
+        if (pending[i].ready_ps <= now) candidates.push_back(pending[i]);
+      end
+    end
+    if (candidates.size() == 0) return null;
+    if (!cfg.interleave) return candidates[0];
+    return candidates[rng.range(0, longint'(candidates.size())-1)];
+  endfunction
+
+  function automatic void drive_beat(pa_tb_read read);
+    longint beat_address = read.address + 32 * read.sent;
+    longint word = beat_address >> 5;
+    resp_e  resp = read.resp[read.sent];
+    rvalid <= 1'b1;
+    rid <= 6'(read.id);
+    rresp <= resp;
+    rlast <= read.sent == read.beats - 1;
+    if (resp == RESP_SLVERR || resp == RESP_DECERR || !in_memory(beat_address))
+      rdata <= {
+        rng.next(),
+        rng.next(),
+        rng.next(),
+        rng.next(),
+        rng.next(),
+        rng.next(),
+        rng.next(),
+        rng.next()
+      };
+    else rdata <= mem[word[MEM_WORD_BITS-1:0]];
+    current = read;
+  endfunction
+
+  function automatic void retire_beat();
+    current.sent++;
+    if (current.sent == current.beats) begin
+      id_busy[current.id] = 1'b0;
+      foreach (pending[i]) begin
+        if (pending[i] == current) begin
+          pending.delete(i);
+          break;
+        end
+      end
+      current = null;
+    end else if (cfg.interleave) begin
+      current = null;
+    end
+  endfunction
+
+  function automatic void update_stall();
+    foreach (cfg.stalls[i]) begin
+      if (!stall_started.exists(
+              EYE * 1000 + i
+          ) && disp_running && disp_frame == cfg.stalls[i].frame &&
+              active_line() >= cfg.stalls[i].line) begin
+        stall_started[EYE*1000+i] = 1'b1;
+        stall_until_ps = now_ps() + cfg.stalls[i].length * 1000;
+        tb_note($sformatf("eye %0d memory stall of %0d ns starts", EYE, cfg.stalls[i].length));
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Clocked behaviour
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    if (case_loaded) begin
+      // Manager outputs of the clock that just ended
+      if (!reset_seen) begin
+        if (!rst_n && arvalid) tb_error($sformatf("eye %0d arvalid high during core reset", EYE));
+        if (!rst_n && rready) tb_error($sformatf("eye %0d rready high during core reset", EYE));
+      end else begin
+        if (!rready && reset_seen_prev && rst_n)
+          tb_error($sformatf("eye %0d rready low out of reset", EYE));
+        if (ar_wait && (!arvalid || araddr != ar_addr_q || arid != ar_id_q || arlen != ar_len_q))
+          tb_error($sformatf("eye %0d AR changed or dropped before arready", EYE));
+        if (arvalid && arready) accept_ar();
+        if (beat_out && rready) begin
+          retire_beat();
+          beat_out = 1'b0;
+        end
+      end
+      ar_wait   <= reset_seen && arvalid && !arready;
+      ar_addr_q <= araddr;
+      ar_id_q   <= arid;
+      ar_len_q  <= arlen;
+
+      if (!rst_n) begin
+        if (pending.size() > 0)
+          tb_note($sformatf("eye %0d core reset abandons %0d reads", EYE, pending.size()));
+        pending.delete();
+        current  = null;
+        beat_out = 1'b0;
+        foreach (id_busy[i]) id_busy[i] = 1'b0;
+        stall_until_ps = 0;
+        arready <= 1'b0;
+        rvalid  <= 1'b0;
+        rlast   <= 1'b0;
+      end else begin
+        update_stall();
+        if (now_ps() < stall_until_ps) begin
+          arready <= 1'b0;
+          if (!beat_out) rvalid <= 1'b0;
+        end else begin
+          arready <= rng.chance(ar_ready_pct);
+          if (!beat_out) begin
+            automatic pa_tb_read read = null;
+            if (r_idle_pct == 0 || !rng.chance(r_idle_pct)) read = pick_read();
+            if (read != null) begin
+              drive_beat(read);
+              beat_out = 1'b1;
+            end else begin
+              rvalid <= 1'b0;
+              rlast  <= 1'b0;
+            end
+          end
+        end
+      end
+    end
+    reset_seen_prev = reset_seen;
+    reset_seen = rst_n;
+  end
+
+endmodule

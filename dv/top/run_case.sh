@@ -1,0 +1,89 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run_case.sh : Build, simulate and compare one top-level case
+# ============================================================================
+
+set -u
+
+case_name=${1:?usage: run_case.sh CASE}
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$root" || exit 1
+
+python=/usr/bin/python3
+build=build/top
+obj=$build/obj
+case_file=dv/tests/cases/$case_name.case
+case_dir=$build/cases/$case_name
+out_dir=$build/out/$case_name
+file_list=${PA_TOP_FILELIST:-dv/top/top.f}
+sim_timeout=${PA_TOP_TIMEOUT:-3600}
+
+fail() {
+  echo "top-$case_name: FAIL $*"
+  exit 1
+}
+
+for tool in verilator flock timeout "$python"; do
+  command -v "$tool" > /dev/null || fail "missing tool $tool"
+done
+[ -f "$case_file" ] || fail "missing $case_file"
+[ -f "$file_list" ] || fail "missing $file_list"
+
+# ----------------------------------------------------------------------------
+# Case directory
+# ----------------------------------------------------------------------------
+
+mkdir -p "$build" "$out_dir"
+rm -f "$out_dir"/eye*_frame*.hex "$out_dir"/eye*.txt
+"$python" dv/model/pa_case.py "$case_file" "$case_dir" > "$out_dir/case.log" 2>&1 ||
+  fail "case build, see $out_dir/case.log"
+seed=$(awk '$1 == "seed" { print $2 }' "$case_file")
+seed=${seed:-1}
+
+# ----------------------------------------------------------------------------
+# Simulation model, shared by every case
+# ----------------------------------------------------------------------------
+
+# Bound checkers join the default file list once they exist
+extra=()
+if [ "$file_list" = dv/top/top.f ]; then
+  if [ -f dv/checkers/pa_top_chk.f ]; then
+    extra+=(-f dv/checkers/pa_top_chk.f)
+  elif [ -f dv/checkers/pa_top_binds.sv ]; then
+    extra+=(dv/checkers/pa_top_binds.sv)
+  fi
+fi
+
+# Verilator skips identical inputs, so only a source change rebuilds. The
+# lock keeps parallel cases from building into the same folder at once.
+# The generated model is large, and gcc takes far longer at its default -Os
+# than at -O1, so the fast objects are built at -O1.
+(
+  flock 9 || exit 1
+  verilator --binary --timing --assert -Wno-fatal \
+    --x-assign unique --x-initial unique --timescale 1ps/1ps \
+    --top-module tb_top -f "$file_list" "${extra[@]}" \
+    --Mdir "$obj" -o tb_top -j 2 --build-jobs 2 -MAKEFLAGS "OPT_FAST=-O1" \
+    > "$build/build.log" 2>&1
+) 9> "$build/build.lock" || fail "build, see $build/build.log"
+
+# ----------------------------------------------------------------------------
+# Run and compare
+# ----------------------------------------------------------------------------
+
+timeout "$sim_timeout" "$obj/tb_top" \
+  +case_dir="$case_dir" +out_dir="$out_dir" +seed="$seed" \
+  +verilator+seed+"$seed" +verilator+rand+reset+2 > "$out_dir/sim.log" 2>&1
+sim_status=$?
+grep -q "^TB PASS" "$out_dir/sim.log" || sim_status=1
+
+"$python" dv/model/pa_compare.py "$case_dir" "$out_dir" > "$out_dir/compare.log" 2>&1
+compare_status=$?
+
+grep "ERROR\|TB PASS\|TB FAIL" "$out_dir/sim.log" | head -20
+cat "$out_dir/compare.log"
+
+if [ "$sim_status" -ne 0 ] || [ "$compare_status" -ne 0 ]; then
+  fail "simulation $sim_status, compare $compare_status, logs in $out_dir"
+fi
+echo "top-$case_name: PASS"
