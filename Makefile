@@ -37,8 +37,11 @@ BUILDS := \
 
 # Testbench builds stop only on errors, because warnings are the job of the
 # lint target and testbench code is not held to -Wall.
+# The generated models are compiled at -O1, because gcc takes many times
+# longer at the default -Os on their large functions for little gain.
 UNIT_FLAGS := --binary --timing --assert -Wno-fatal --timescale 1ps/1ps \
-	--x-assign unique --x-initial unique -j $(VERILATOR_JOBS) --build-jobs $(VERILATOR_JOBS)
+	--x-assign unique --x-initial unique -j $(VERILATOR_JOBS) --build-jobs $(VERILATOR_JOBS) \
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1"
 UNIT_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 .PHONY: all lint elab test unit model occupancy mutants clean print-builds

@@ -136,19 +136,20 @@ module pa_tb_cpu
   // APB transfers
   // ==========================================================================
 
-  // Every nonblocking write of the bus signals sits in this one task.
-  // The generated model commits writes of different assignment sites in a fixed
-  // order, so an idle written at the end of one transfer could otherwise
-  // override the setup phase of the next one in the same time step.
+  // The bus is driven with blocking writes 1 ps after the clock edge. The
+  // generated model keeps only one of several nonblocking writes made to a
+  // signal by one process in one time step, so an idle at the end of one
+  // transfer would otherwise hide the setup phase of the next.
   task automatic bus_drive(bit select, bit enable, bit write, bit [15:0] address,
                            bit [31:0] data, bit [3:0] strobe, bit [2:0] prot);
-    psel <= select;
-    penable <= enable;
-    pwrite <= write;
-    paddr <= address;
-    pwdata <= data;
-    pstrb <= strobe;
-    pprot <= prot;
+    #1;
+    psel = select;
+    penable = enable;
+    pwrite = write;
+    paddr = address;
+    pwdata = data;
+    pstrb = strobe;
+    pprot = prot;
   endtask
 
   task automatic bus_idle();

@@ -17,6 +17,7 @@ case_dir=$build/cases/$case_name
 out_dir=$build/out/$case_name
 file_list=${PA_TOP_FILELIST:-dv/top/top.f}
 sim_timeout=${PA_TOP_TIMEOUT:-3600}
+build_jobs=${PA_TOP_BUILD_JOBS:-$(nproc)}
 
 fail() {
   echo "top-$case_name: FAIL $*"
@@ -63,7 +64,7 @@ fi
   verilator --binary --timing --assert -Wno-fatal \
     --x-assign unique --x-initial unique --timescale 1ps/1ps \
     --top-module tb_top -f "$file_list" "${extra[@]}" \
-    --Mdir "$obj" -o tb_top -j 2 --build-jobs 2 -MAKEFLAGS "OPT_FAST=-O1" \
+    --Mdir "$obj" -o tb_top -j "$build_jobs" --build-jobs "$build_jobs" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1" \
     > "$build/build.log" 2>&1
 ) 9> "$build/build.lock" || fail "build, see $build/build.log"
 
