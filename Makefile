@@ -26,6 +26,7 @@ export PYTHON JOBS VERILATOR_JOBS
 # One entry per line: file list, top module and optional parameter
 # overrides joined by '+'. lint and elab both run over every entry.
 BUILDS := \
+	rtl/pa_lsr_top.f:pa_lsr_top \
 	rtl/pa_lib.f:pa_sync_pulse \
 	rtl/pa_lib.f:pa_async_fifo:DEPTH=512+WIDTH=122 \
 	rtl/pa_lib.f:pa_fifo:DEPTH=8+WIDTH=32 \

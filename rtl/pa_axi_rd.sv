@@ -161,7 +161,9 @@ module pa_axi_rd
       .count    (ar_count)
   );
 
-  assign axi.arvalid = ar_out_valid;
+  // Gated by the reset itself, so that arvalid is low from the first clock
+  // of a reset, before the queue state has been cleared.
+  assign axi.arvalid = ar_out_valid && rst_n;
   assign axi.araddr  = ar_out.addr;
   assign axi.arid    = ar_out.id;
   assign axi.arlen   = ar_out.len;

@@ -9,6 +9,8 @@ module pa_regs_eye_chk
     input logic                  rst_n,
     input logic                  frame_start,
     input logic                  slice_latch,
+    input logic                  eye_frame_start,
+    input logic                  eye_slice_latch,
     input logic                  commit,
     input logic                  commit_set,
     input logic                  swap,
@@ -44,6 +46,23 @@ module pa_regs_eye_chk
   a_events_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(frame_start && slice_latch))
   else $error("pa_regs_eye: frame start and slice latch in one clock");
+
+  // ==========================================================================
+  // Events to the eye
+  // ==========================================================================
+  // Each event reaches the eye exactly once, one clock after the register
+  // file took it, and never from a clock spent in reset.
+  a_eye_latch_from_event :
+  assert property (@(posedge clk) disable iff (!rst_n) eye_slice_latch == $past(
+      slice_latch && rst_n
+  ))
+  else $error("pa_regs_eye: slice latch to the eye without a latch event");
+
+  a_eye_start_from_event :
+  assert property (@(posedge clk) disable iff (!rst_n) eye_frame_start == $past(
+      frame_start && rst_n
+  ))
+  else $error("pa_regs_eye: frame start to the eye without a frame start event");
 
   // ==========================================================================
   // Interrupts

@@ -16,24 +16,26 @@ bind pa_regs pa_regs_chk u_pa_regs_chk (
 );
 
 bind pa_regs_eye pa_regs_eye_chk u_pa_regs_eye_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .frame_start  (frame_start),
-    .slice_latch  (slice_latch),
-    .commit       (commit),
-    .commit_set   (commit_set),
-    .swap         (swap),
-    .pose_commit  (pose_commit),
-    .irq_status   (irq_status),
-    .irq_enable   (irq_enable),
-    .irq_events   (irq_events),
-    .irq          (irq),
-    .latched_valid(latched_valid),
-    .dbg_req      (dbg_req),
-    .dbg_req_ready(dbg.req_ready),
-    .dbg_busy     (dbg_busy),
-    .dbg_req_addr (dbg_req_addr),
-    .dbg_rsp_valid(dbg.rsp_valid)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .frame_start    (frame_start),
+    .slice_latch    (slice_latch),
+    .eye_frame_start(cfg.frame_start),
+    .eye_slice_latch(cfg.slice_latch),
+    .commit         (commit),
+    .commit_set     (commit_set),
+    .swap           (swap),
+    .pose_commit    (pose_commit),
+    .irq_status     (irq_status),
+    .irq_enable     (irq_enable),
+    .irq_events     (irq_events),
+    .irq            (irq),
+    .latched_valid  (latched_valid),
+    .dbg_req        (dbg_req),
+    .dbg_req_ready  (dbg.req_ready),
+    .dbg_busy       (dbg_busy),
+    .dbg_req_addr   (dbg_req_addr),
+    .dbg_rsp_valid  (dbg.rsp_valid)
 );
 
 bind pa_frame_ctrl pa_frame_ctrl_chk u_pa_frame_ctrl_chk (

@@ -445,6 +445,11 @@ module tb_out_fifo;
         fail("output FIFO took a quad in the first clock after the core reset");
       end
 
+      // STATUS bit 0 reads its reset value in the first clock after reset
+      if (first_after_reset && core_running) begin
+        fail("display running flag set in the first clock after the core reset");
+      end
+
       if (cfg_frame_start) begin
         rd_busy_left <= $urandom_range(0, 40);
         salt_valid[cfg_frame_num] = 1'b0;
