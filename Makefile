@@ -45,7 +45,7 @@ UNIT_FLAGS := --binary --timing --assert -Wno-fatal --timescale 1ps/1ps \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1"
 UNIT_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: all lint elab test unit model occupancy mutants clean print-builds
+.PHONY: all lint elab test unit model occupancy content mutants clean print-builds
 
 all: lint elab test
 
@@ -139,6 +139,11 @@ model:
 
 occupancy:
 	$(PYTHON) scripts/set_occupancy.py
+
+# Test content from ffmpeg, regenerated into build/content. The top-level
+# cases regenerate what they use on their own.
+content:
+	$(PYTHON) dv/model/pa_content.py --out build/content
 
 # ============================================================================
 # Mutants
