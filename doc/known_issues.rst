@@ -59,12 +59,14 @@ K-8   Timing not closed                            No synthesis or layout run wa
 K-9   Coverage and formal targets not built        make coverage and make formal do not exist
                                                    yet. The properties are concurrent SVA in
                                                    the bound checkers only
-K-10  Mutant m010 waived                           Equivalent within the register rules (see
-                                                   its row in the mutant table)
+K-10  Mutants m010 and m028 waived                 Equivalent, with the reason in each row of
+                                                   the mutant table
 K-11  Counters LOOKUPS, MISSES, PREFETCH_FILLS     Two events in one clock are counted over
       lag                                          two clocks, so these counters can lag while
                                                    the lookup runs at full rate
 K-12  Murphi models at one set                     The message model with two sets did not
                                                    finish within 10 minutes, so both models
                                                    keep one set
+K-13  CI above its time aim                        make lint elab test mutants takes about 21
+                                                   minutes on 8 cores against an aim of ten
 ===== ============================================ ===========================================

@@ -103,5 +103,11 @@ The test command, which CI runs from .ci/run, is
 make lint elab test mutants
 ```
 
-`make model` runs the Murphi models of the tile cache protocol and
-`make occupancy` the set-occupancy check. Both run outside CI.
+On 8 cores the whole command takes about 21 minutes from a clean clone, of
+which the 11 top-level cases take about 7 (each 2 or 3 frames of a 768 x 768
+window on both eyes). This is above the ten minutes that CI aims at.
+
+`make model` runs the Murphi models of the tile cache protocol,
+`make occupancy` the set-occupancy check and `make content` regenerates the
+ffmpeg test content. These run outside CI. The Python scripts run on
+/usr/bin/python3 with Debian's NumPy and SciPy, which .ci/run installs.
