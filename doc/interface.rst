@@ -229,6 +229,8 @@ The shadow set is listed in the following table.
 Offset  Name            Reset Fields
 ======= =============== ===== ======================================================
 0x000   COMMIT          0     bit 0 COMMIT, written 1 to set, reads the pending bit
+0x004   PREFETCH        4     3:0 prefetch lead in output lines, 0 stops the
+                              prefetcher (section 14.8)
 0x010   EB_BASE_LO      0     31:8 tile data base address bits 31:8
 0x014   EB_BASE_HI      0     7:0 tile data base address bits 39:32
 0x018   HDR_BASE_LO     0     31:5 header base address bits 31:5
@@ -356,6 +358,11 @@ k   Name              Counts
 17  LOOKUP_STALLS     core clocks in which the lookup stage held a quad
 18  TICKET_WAITS      core clocks in which the sampler waited on a ticket
 19  QUADS_OUT         quads written into the output FIFO
+20  PF_LOOKUPS        prefetch lookups sent to the directory
+21  PF_DUPLICATES     tiles of the prefetch walk dropped by its duplicate
+                      filter
+22  PF_LATE           demand lookups that merged onto a fill that a prefetch
+                      had allocated and that had not yet completed
 === ================= =========================================================
 
 LOOKUPS, MISSES and PREFETCH_FILLS can count one event in each half in the

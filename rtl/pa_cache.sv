@@ -119,7 +119,7 @@ module pa_cache
 
   // The cache uses only the source size, border mode and colors
   assign unused_cfg = ^{cfg.eb_base, cfg.hdr_base, cfg.mesh_en, cfg.mesh_base, cfg.cell_w,
-                        cfg.cell_h, cfg.dither, cfg.layer};
+                        cfg.cell_h, cfg.dither, cfg.layer, cfg.pf_lead};
 
   assign busy = lookup_busy || queue_busy || sampler_busy || dir_busy;
 

@@ -4,6 +4,8 @@
 
 // cfg changes only in the frame-start swap. pose[p] holds the pose latched
 // for the last slice of parity p, and pose_slice[p] names that slice.
+// pose_commit pulses in the clock after a POSE_COMMIT write, when
+// pose_committed already holds the new pose.
 interface pa_cfg_if;
   import pa_pkg::*;
 
@@ -24,6 +26,10 @@ interface pa_cfg_if;
   logic  [1:0][SLICE_W-1:0]          pose_slice;
   logic  [1:0]                       pose_valid;
 
+  // Pose mailbox, for the prefetcher's prediction
+  pose_t                             pose_committed;
+  logic                              pose_commit;
+
   // Status events into the interrupt register
   logic [IRQ_W-1:0]                  evt;
 
@@ -39,6 +45,8 @@ interface pa_cfg_if;
       output pose,
       output pose_slice,
       output pose_valid,
+      output pose_committed,
+      output pose_commit,
       input  evt
   );
 
@@ -54,6 +62,8 @@ interface pa_cfg_if;
       input  pose,
       input  pose_slice,
       input  pose_valid,
+      input  pose_committed,
+      input  pose_commit,
       output evt
   );
 endinterface

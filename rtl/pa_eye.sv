@@ -311,6 +311,8 @@ module pa_eye
   assign unused_status = ^{
     cfg.pose_slice,
     cfg.pose_valid,
+    cfg.pose_committed,
+    cfg.pose_commit,
     cache_busy,
     mesh_beat,
     pix.data.err,

@@ -217,6 +217,16 @@ package pa_pkg;
   localparam int unsigned HDR_CACHE_SECTORS  = 128;
 
   // ==========================================================================
+  // Scan-ahead prefetch
+  // ==========================================================================
+  // Lead in output lines (PREFETCH register), and the cap on slots that
+  // were filled by prefetch and not yet referenced by demand
+  localparam int unsigned PF_LEAD_W       = 4;
+  localparam int unsigned PF_LEAD_DEFAULT = 4;
+  localparam int unsigned PF_MIN_LEAD_PIX = 2048;
+  localparam int unsigned PF_CAP          = 384;
+
+  // ==========================================================================
   // Dither and layers
   // ==========================================================================
   typedef enum logic [1:0] {
@@ -265,6 +275,7 @@ package pa_pkg;
     logic [CELL_W-1:0]              cell_h;
     dither_e                        dither;
     layer_cfg_t [NUM_LAYERS-1:0]    layer;
+    logic [PF_LEAD_W-1:0]           pf_lead;
   } eye_cfg_t;
 
   localparam logic BORDER_CLAMP = 1'b0;
@@ -327,6 +338,35 @@ package pa_pkg;
   localparam int unsigned IRQ_SLICE_LATCH  = 7;
 
   localparam int unsigned NUM_COUNTERS = 32;
+
+  // Counter indices, as in the register map
+  localparam int unsigned CNT_FRAMES           = 0;
+  localparam int unsigned CNT_ABORTS           = 1;
+  localparam int unsigned CNT_UNDERFLOWS       = 2;
+  localparam int unsigned CNT_UNDERFLOW_PIXELS = 3;
+  localparam int unsigned CNT_TILE_ERRORS      = 4;
+  localparam int unsigned CNT_HDR_ERRORS       = 5;
+  localparam int unsigned CNT_MESH_ERRORS      = 6;
+  localparam int unsigned CNT_LAYER_ERRORS     = 7;
+  localparam int unsigned CNT_POSE_OVERRUNS    = 8;
+  localparam int unsigned CNT_TILE_READS       = 9;
+  localparam int unsigned CNT_TILE_BEATS       = 10;
+  localparam int unsigned CNT_HDR_READS        = 11;
+  localparam int unsigned CNT_MESH_BEATS       = 12;
+  localparam int unsigned CNT_LAYER_BEATS      = 13;
+  localparam int unsigned CNT_LOOKUPS          = 14;
+  localparam int unsigned CNT_MISSES           = 15;
+  localparam int unsigned CNT_PREFETCH_FILLS   = 16;
+  localparam int unsigned CNT_LOOKUP_STALLS    = 17;
+  localparam int unsigned CNT_TICKET_WAITS     = 18;
+  localparam int unsigned CNT_QUADS_OUT        = 19;
+  localparam int unsigned CNT_PF_LOOKUPS       = 20;
+  localparam int unsigned CNT_PF_DUPLICATES    = 21;
+  localparam int unsigned CNT_PF_LATE          = 22;
+  localparam int unsigned CNT_LISTED           = 23;
+
+  // Largest number of events of one counter in one clock
+  localparam int unsigned CNT_INC_W = 3;
   localparam int unsigned CNT_W        = 32;
   localparam int unsigned CNT_IDX_W    = $clog2(NUM_COUNTERS);
 

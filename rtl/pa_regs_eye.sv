@@ -38,6 +38,7 @@ module pa_regs_eye
   // Register offsets
   // ==========================================================================
   localparam logic [11:0] OfsCommit = 12'h000;
+  localparam logic [11:0] OfsPrefetch = 12'h004;
   localparam logic [11:0] OfsEbBaseLo = 12'h010;
   localparam logic [11:0] OfsEbBaseHi = 12'h014;
   localparam logic [11:0] OfsHdrBaseLo = 12'h018;
@@ -179,6 +180,7 @@ module pa_regs_eye
     mapped   = 1'b1;
     case (word)
       OfsCommit:        eye_word[0] = commit;
+      OfsPrefetch:      eye_word[PF_LEAD_W-1:0] = pending.pf_lead;
       OfsEbBaseLo:      eye_word[31:8] = pending.eb_base[31:8];
       OfsEbBaseHi:      eye_word[7:0] = pending.eb_base[39:32];
       OfsHdrBaseLo:     eye_word[31:5] = pending.hdr_base[31:5];
@@ -269,9 +271,11 @@ module pa_regs_eye
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pending <= '0;
+      pending         <= '0;
+      pending.pf_lead <= PF_LEAD_W'(PF_LEAD_DEFAULT);
     end else if (wr_en) begin
       case (word)
+        OfsPrefetch:      pending.pf_lead <= merged[PF_LEAD_W-1:0];
         OfsEbBaseLo:      pending.eb_base[31:8] <= merged[31:8];
         OfsEbBaseHi:      pending.eb_base[39:32] <= merged[7:0];
         OfsHdrBaseLo:     pending.hdr_base[31:5] <= merged[31:5];
@@ -317,7 +321,8 @@ module pa_regs_eye
   // DITHER 3 is taken as 0 when the set becomes active.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      active <= '0;
+      active         <= '0;
+      active.pf_lead <= PF_LEAD_W'(PF_LEAD_DEFAULT);
     end else if (swap) begin
       active        <= pending;
       active.dither <= (pending.dither == DITHER_RSVD) ? DITHER_10 : pending.dither;
@@ -475,6 +480,14 @@ module pa_regs_eye
   // ==========================================================================
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      cfg.pose_commit <= 1'b0;
+    end else begin
+      cfg.pose_commit <= pose_commit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       cfg.frame_start <= 1'b0;
       cfg.frame_num   <= '0;
       cfg.slice_latch <= 1'b0;
@@ -498,5 +511,6 @@ module pa_regs_eye
   assign cfg.pose          = latched;
   assign cfg.pose_slice    = latched_slice;
   assign cfg.pose_valid    = latched_valid;
+  assign cfg.pose_committed = committed;
 
 endmodule

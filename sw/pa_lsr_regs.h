@@ -66,6 +66,7 @@
 
 // Shadow set
 #define PA_COMMIT                      0x000u
+#define PA_PREFETCH                    0x004u
 #define PA_EB_BASE_LO                  0x010u
 #define PA_EB_BASE_HI                  0x014u
 #define PA_HDR_BASE_LO                 0x018u
@@ -93,6 +94,10 @@
 
 #define PA_COMMIT_SHIFT                0u
 #define PA_COMMIT_MASK                 0x00000001u
+
+#define PA_PREFETCH_LEAD_SHIFT         0u
+#define PA_PREFETCH_LEAD_MASK          0x0000000Fu
+#define PA_PREFETCH_RESET              0x00000004u
 
 #define PA_BASE_LO_SHIFT               0u
 #define PA_BASE_HI_SHIFT               0u
@@ -231,6 +236,9 @@
 #define PA_CNT_LOOKUP_STALLS           17u
 #define PA_CNT_TICKET_WAITS            18u
 #define PA_CNT_QUADS_OUT               19u
+#define PA_CNT_PF_LOOKUPS              20u
+#define PA_CNT_PF_DUPLICATES           21u
+#define PA_CNT_PF_LATE                 22u
 
 // Debug window
 #define PA_DBG_CTRL                    0x500u
