@@ -10,7 +10,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root" || exit 1
 
 python=/usr/bin/python3
-build=build/top
+build=${PA_TOP_BUILD:-build/top}
 obj=$build/obj
 case_file=dv/tests/cases/$case_name.case
 case_dir=$build/cases/$case_name
