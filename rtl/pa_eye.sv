@@ -173,6 +173,12 @@ module pa_eye
   assign pref.hdr_tx     = '0;
   assign pref.hdr_ty     = '0;
 
+  logic [CNT_INC_W-1:0] cnt_pf_lookup;
+  logic [CNT_INC_W-1:0] cnt_pf_duplicate;
+
+  assign cnt_pf_lookup    = '0;
+  assign cnt_pf_duplicate = '0;
+
   logic cnt_lookup;
   logic cnt_miss;
   logic cnt_prefetch_fill;
@@ -313,6 +319,8 @@ module pa_eye
     cfg.pose_valid,
     cfg.pose_committed,
     cfg.pose_commit,
+    cnt_pf_lookup,
+    cnt_pf_duplicate,
     cache_busy,
     mesh_beat,
     pix.data.err,

@@ -366,7 +366,7 @@ package pa_pkg;
   localparam int unsigned CNT_LISTED           = 23;
 
   // Largest number of events of one counter in one clock
-  localparam int unsigned CNT_INC_W = 3;
+  localparam int unsigned CNT_INC_W = 4;
   localparam int unsigned CNT_W        = 32;
   localparam int unsigned CNT_IDX_W    = $clog2(NUM_COUNTERS);
 
