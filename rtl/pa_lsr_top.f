@@ -27,5 +27,6 @@ rtl/pa_out_fifo.sv
 rtl/pa_disp_timing.sv
 rtl/pa_regs_eye.sv
 rtl/pa_regs.sv
+rtl/pa_layer_fetch.sv
 rtl/pa_eye.sv
 rtl/pa_lsr_top.sv

@@ -51,3 +51,29 @@ bind pa_compositor pa_compositor_chk #(
     .inflight   (inflight),
     .push       (push)
 );
+
+bind pa_layer_fetch pa_layer_fetch_chk #(
+    .FIFO_DEPTH(FifoDepth)
+) u_pa_layer_fetch_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .flush      (frame.flush),
+    .run        (frame.run),
+    .abort      (frame.abort),
+    .cfg        (cfg),
+    .disp       (disp),
+    .req_valid  (rd.req_valid),
+    .req_ready  (rd.req_ready),
+    .req_addr   (rd.req_addr),
+    .req_len    (rd.req_len),
+    .req_tag    (rd.req_tag),
+    .rsp_valid  (rd.rsp_valid),
+    .rsp_tag    (rd.rsp_tag),
+    .rsp_last   (rd.rsp_last),
+    .layer_valid(layers.valid),
+    .layer_ready(layers.ready),
+    .used       ({used[2], used[1], used[0]}),
+    .rd_ptr     ({g_layer[2].rd_ptr, g_layer[1].rd_ptr, g_layer[0].rd_ptr}),
+    .ram_we     ({g_layer[2].ram_we, g_layer[1].ram_we, g_layer[0].ram_we}),
+    .wr_addr    (wr_addr)
+);

@@ -1,0 +1,162 @@
+// ============================================================================
+// pa_layer_fetch_chk.sv : layer fetch request, FIFO and abort checks
+// ============================================================================
+
+module pa_layer_fetch_chk
+  import pa_pkg::*;
+#(
+    parameter int unsigned FIFO_DEPTH = 512
+) (
+    input logic                                                       clk,
+    input logic                                                       rst_n,
+    input logic                                                       flush,
+    input logic                                                       run,
+    input logic                                                       abort,
+    input eye_cfg_t                                                   cfg,
+    input disp_cfg_t                                                  disp,
+    input logic                                                       req_valid,
+    input logic                                                       req_ready,
+    input logic      [        AXI_ADDR_W-1:0]                         req_addr,
+    input logic      [         AXI_LEN_W-1:0]                         req_len,
+    input logic      [          RD_TAG_W-1:0]                         req_tag,
+    input logic                                                       rsp_valid,
+    input logic      [          RD_TAG_W-1:0]                         rsp_tag,
+    input logic                                                       rsp_last,
+    input logic      [        NUM_LAYERS-1:0]                         layer_valid,
+    input logic      [        NUM_LAYERS-1:0]                         layer_ready,
+    input logic      [        NUM_LAYERS-1:0][  $clog2(FIFO_DEPTH):0] used,
+    input logic      [        NUM_LAYERS-1:0][$clog2(FIFO_DEPTH)-1:0] rd_ptr,
+    input logic      [        NUM_LAYERS-1:0]                         ram_we,
+    input logic      [$clog2(FIFO_DEPTH)-1:0]                         wr_addr
+);
+
+  localparam int unsigned PtrW = $clog2(FIFO_DEPTH);
+  localparam int unsigned PageBytes = 2 ** AXI_4KB_SHIFT;
+  localparam int unsigned CountW = OUT_QX_W + OUT_Y_W;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ==========================================================================
+  // Reads in flight, tracked at the client port
+  // ==========================================================================
+  logic [   RD_TAG_W-1:0] tag_count;
+  logic [2**RD_TAG_W-1:0] outstanding;
+  logic                   req_fire;
+  logic [           12:0] page_end;
+
+  assign req_fire  = req_valid && req_ready;
+  assign page_end  = 13'(req_addr[AXI_4KB_SHIFT-1:0]) + 13'((32'(req_len) + 1) * AXI_BEAT_BYTES);
+  assign tag_count = RD_TAG_W'(LAYER_IDS);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else begin
+      if (rsp_valid && rsp_last) begin
+        outstanding[rsp_tag] <= 1'b0;
+      end
+      if (req_fire) begin
+        outstanding[req_tag] <= 1'b1;
+      end
+    end
+  end
+
+  a_tag_pool :
+  assert property (req_valid |-> req_tag < tag_count)
+  else $error("layer fetch: tag %0d outside the layer pool", req_tag);
+
+  a_tag_reuse :
+  assert property (req_valid |-> !outstanding[req_tag])
+  else $error("layer fetch: tag %0d requested while its read is outstanding", req_tag);
+
+  a_burst_shape :
+  assert property (req_valid |-> req_addr[4:0] == '0 && req_len < AXI_LEN_W'(MAX_ROW_BEATS)
+                                 && page_end <= 13'(PageBytes))
+  else
+    $error(
+        "layer fetch: read at %h of %0d beats crosses 4 KB or exceeds 16 beats",
+        req_addr,
+        req_len + 1
+    );
+
+  a_flush_idle :
+  assert property (flush |-> outstanding == '0)
+  else $error("layer fetch: flush with layer reads in flight");
+
+  a_request_in_frame :
+  assert property ((abort || !run) |-> !req_valid)
+  else $error("layer fetch: read requested outside a running frame");
+
+  // ==========================================================================
+  // FIFO space
+  // ==========================================================================
+  for (genvar l = 0; l < NUM_LAYERS; l++) begin : g_layer
+    logic [PtrW-1:0] offset;
+
+    assign offset = wr_addr - rd_ptr[l];
+
+    a_used_bound :
+    assert property (32'(used[l]) <= FIFO_DEPTH)
+    else $error("layer fetch: layer %0d FIFO holds %0d of %0d", l + 1, used[l], FIFO_DEPTH);
+
+    a_write_reserved :
+    assert property (ram_we[l] |-> 32'(offset) < 32'(used[l]))
+    else $error("layer fetch: layer %0d write at %0d outside the reserved space", l + 1, wr_addr);
+  end
+
+  // ==========================================================================
+  // Delivery
+  // ==========================================================================
+  // Quads delivered in a frame never exceed the rectangle clipped to the
+  // active area, and nothing is delivered from an abort to the flush.
+  logic [CountW-1:0] limit    [NUM_LAYERS];
+  logic [CountW-1:0] delivered[NUM_LAYERS];
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      if (!rst_n) begin
+        limit[l]     <= '0;
+        delivered[l] <= '0;
+      end else if (flush) begin
+        logic [OUT_QX_W:0] col_end;
+        logic [ OUT_Y_W:0] line_end;
+        logic [OUT_QX_W:0] cols;
+        logic [ OUT_Y_W:0] lines;
+        col_end  = {1'b0, cfg.layer[l].qx0} + {1'b0, cfg.layer[l].qw};
+        line_end = {1'b0, cfg.layer[l].y0} + {1'b0, cfg.layer[l].h};
+        if (col_end > {1'b0, disp.hact}) col_end = {1'b0, disp.hact};
+        if (line_end > {1'b0, disp.vact}) line_end = {1'b0, disp.vact};
+        cols  = (col_end > {1'b0, cfg.layer[l].qx0}) ? col_end - {1'b0, cfg.layer[l].qx0} : '0;
+        lines = (line_end > {1'b0, cfg.layer[l].y0}) ? line_end - {1'b0, cfg.layer[l].y0} : '0;
+        limit[l]     <= cfg.layer[l].en ? CountW'(32'(cols) * 32'(lines)) : '0;
+        delivered[l] <= '0;
+      end else if (layer_valid[l] && layer_ready[l]) begin
+        delivered[l] <= delivered[l] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar l = 0; l < NUM_LAYERS; l++) begin : g_delivery
+    a_inside :
+    assert property (layer_valid[l] && layer_ready[l] |-> delivered[l] < limit[l])
+    else
+      $error(
+          "layer fetch: layer %0d delivers quad %0d beyond its %0d quads",
+          l + 1,
+          delivered[l],
+          limit[l]
+      );
+  end
+
+  a_silent_abort :
+  assert property (abort |-> layer_valid == '0)
+  else $error("layer fetch: layer quad offered between abort and flush");
+
+  a_no_write_after_abort :
+  assert property (abort |-> ram_we == '0)
+  else $error("layer fetch: FIFO written between abort and flush");
+
+endmodule
