@@ -28,5 +28,8 @@ rtl/pa_disp_timing.sv
 rtl/pa_regs_eye.sv
 rtl/pa_regs.sv
 rtl/pa_layer_fetch.sv
+rtl/pa_scan_box.sv
+rtl/pa_scan_issue.sv
+rtl/pa_scan_ahead.sv
 rtl/pa_eye.sv
 rtl/pa_lsr_top.sv

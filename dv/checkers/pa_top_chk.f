@@ -3,3 +3,5 @@
 -f dv/checkers/pa_cache_chk.f
 -f dv/checkers/pa_pixel_chk.f
 -f dv/checkers/pa_ctrl_chk.f
+dv/checkers/pa_scan_ahead_chk.sv
+dv/checkers/pa_scan_binds.sv
