@@ -93,6 +93,14 @@ elab:
 # ============================================================================
 # Tests
 # ============================================================================
+# Every model links the same Verilator runtime, so compiles go through ccache
+# when it is installed. The cache sits in this tree's build folder, where the
+# mutant copies find it too.
+OBJCACHE       ?= $(if $(shell command -v ccache),ccache)
+CCACHE_DIR     ?= $(CURDIR)/build/ccache
+CCACHE_BASEDIR ?= $(CURDIR)
+export OBJCACHE CCACHE_DIR CCACHE_BASEDIR
+
 test:
 	@scripts/run_tests.sh dv/tests.list dv/known_failing.txt
 

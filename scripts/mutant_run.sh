@@ -11,6 +11,7 @@ root=$(pwd)
 out=build/mutants
 jobs=${JOBS:-$(nproc)}
 timeout_seconds=${MUTANT_TIMEOUT:-1800}
+export PA_TOP_BUILD_JOBS=${PA_TOP_BUILD_JOBS:-${VERILATOR_JOBS:-2}}
 
 if [ ! -f "$table" ]; then
   echo "mutant_run: $table is missing"
@@ -35,6 +36,12 @@ while IFS=$'\t' read -r id file line old new test waiver; do
   row_waiver[$id]=${waiver:-}
 done < "$table"
 
+for id in "$@"; do
+  if [ -z "${row_file[$id]+set}" ]; then
+    echo "mutant_run: $id is not in $table"
+    exit 1
+  fi
+done
 if [ ${#ids[@]} -eq 0 ]; then
   echo "mutant_run: no mutants in $table"
   exit 1
@@ -55,80 +62,104 @@ copy_tree() {
   fi
 }
 
-# ============================================================================
-# Build check
-# ============================================================================
-# A mutant that stops the Verilator front end does not build, which is not
-# a kill. The file is checked in every shipped build that lists it, or in
-# the unit testbenches that list it when no shipped build does.
 expand_list() {
   local list=$1
   while read -r entry rest; do
     case "$entry" in
       -f) expand_list "$rest" ;;
-      "" | "#"* | //*) ;;
+      "" | "#"* | //* | +* | -*) ;;
       *) echo "$entry" ;;
     esac
   done < "$list"
 }
 
-build_check() {
+# ============================================================================
+# Build check
+# ============================================================================
+# One Verilator front-end pass over the build that the catching test uses
+# tells whether the mutant builds. A unit test uses its own testbench file
+# list, any other test the first shipped build that lists the file.
+# Returns 1 when the front end reports an error, 2 when no such build lists
+# the mutated file and 3 when Verilator failed without an error message.
+front_end_check() {
   local dir=$1
   local file=$2
-  local checked=0
-  local entry list top params flags
+  local command=$3
+  local log=$4
   (
     cd "$dir"
-    for entry in $(make -s print-builds); do
-      IFS=: read -r list top params <<< "$entry"
-      [ -f "$list" ] || continue
-      if expand_list "$list" | grep -qxF "$file"; then
-        flags=""
-        for p in ${params//+/ }; do flags+=" -G$p"; done
-        verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -f "$list" --top-module "$top" $flags \
-          > /dev/null 2>&1 || exit 1
-        checked=1
+    list=""
+    flags=()
+    if [[ "$command" =~ ^make\ -s\ unit\ NAME=([A-Za-z0-9_]+)$ ]]; then
+      name=${BASH_REMATCH[1]}
+      list=dv/unit/$name/tb.f
+      top=tb_$name
+      if [ -f "dv/unit/$name/top.txt" ]; then
+        top=$(tr -d ' \n' < "dv/unit/$name/top.txt")
       fi
-    done
-    if [ "$checked" -eq 0 ]; then
-      for list in dv/unit/*/tb.f; do
-        if expand_list "$list" | grep -qxF "$file"; then
-          top=tb_$(basename "$(dirname "$list")")
-          [ -f "$(dirname "$list")/top.txt" ] && top=$(tr -d ' \n' < "$(dirname "$list")/top.txt")
-          verilator --lint-only --timing -Wno-fatal -Wno-lint -Wno-style -f "$list" --top-module "$top" \
-            > /dev/null 2>&1 || exit 1
-          checked=1
+      flags+=(--timing)
+      [ -f "$list" ] && expand_list "$list" | grep -qxF "$file" || exit 2
+    else
+      for entry in $(make -s print-builds); do
+        IFS=: read -r candidate top params <<< "$entry"
+        if [ -f "$candidate" ] && expand_list "$candidate" | grep -qxF "$file"; then
+          list=$candidate
+          for p in ${params//+/ }; do flags+=("-G$p"); done
+          break
         fi
       done
+      [ -n "$list" ] || exit 2
     fi
-    [ "$checked" -eq 1 ] || exit 2
+    if ! verilator --lint-only -Wno-fatal -Wno-lint -Wno-style "${flags[@]}" \
+      -f "$list" --top-module "$top" > "$log" 2>&1; then
+      grep -q "%Error" "$log" && exit 1
+      exit 3
+    fi
   )
 }
 
 # ============================================================================
 # Runs
 # ============================================================================
+# The baseline runs in this tree, so it reuses the models that make test
+# has built and repeats only the simulation.
 run_baseline() {
   local test=$1
-  local dir=$out/base-$test
+  local base=$out/base-$test
   local command
+  local status=0
   command=$(test_command "$test")
-  copy_tree "$dir"
   if [ -z "$command" ]; then
-    echo "no-test" > "$dir.result"
-  elif (cd "$dir" && timeout "$timeout_seconds" bash -c "$command") > "$dir.log" 2>&1 < /dev/null; then
-    echo "pass" > "$dir.result"
-  else
-    echo "fail" > "$dir.result"
+    echo "no-test" > "$base.result"
+    return
   fi
+  timeout "$timeout_seconds" bash -c "$command" > "$base.log" 2>&1 < /dev/null || status=$?
+  case "$status" in
+    0) echo "pass" > "$base.result" ;;
+    124) echo "timed out after $timeout_seconds s" > "$base.result" ;;
+    *) echo "fail" > "$base.result" ;;
+  esac
 }
 
 run_mutant() {
   local id=$1
   local dir=$out/$id
   local file=${row_file[$id]}
+  local start=$SECONDS
   local result
   copy_tree "$dir"
+  result=$(mutate_and_run "$id" "$dir" "$file")
+  echo "$result" > "$dir.result"
+  echo "$((SECONDS - start))" > "$dir.seconds"
+  case "$result" in
+    killed | no-build | gone) rm -rf "$dir" ;;
+  esac
+}
+
+mutate_and_run() {
+  local id=$1
+  local dir=$2
+  local file=$3
 
   # Apply at the recorded line, or at the one line that still holds the text.
   local line
@@ -140,34 +171,44 @@ run_mutant() {
       elsif (@hits == 1) { print $hits[0]; }
     }' "$dir/$file" 2> /dev/null || true)
   if [ -z "$line" ]; then
-    echo "gone" > "$dir.result"
+    echo "gone"
     return
   fi
-  OLD="${row_old[$id]}" NEW="${row_new[$id]}" LINE=$line perl -i -pe '
+  NEW="${row_new[$id]}" LINE=$line perl -i -pe '
     if ($. == $ENV{LINE}) { s/^(\s*).*$/$1$ENV{NEW}/; }' "$dir/$file"
   if cmp -s "$file" "$dir/$file"; then
-    echo "gone" > "$dir.result"
-    return
-  fi
-
-  local status=0
-  build_check "$dir" "$file" || status=$?
-  if [ "$status" -eq 1 ]; then
-    echo "no-build" > "$dir.result"
-    return
-  elif [ "$status" -eq 2 ]; then
-    echo "no-build (in no build)" > "$dir.result"
+    echo "gone"
     return
   fi
 
   local command
   command=$(test_command "${row_test[$id]}")
   if [ -z "$command" ]; then
-    echo "no-test" > "$dir.result"
-  elif (cd "$dir" && timeout "$timeout_seconds" bash -c "$command") > "$dir.log" 2>&1 < /dev/null; then
-    echo "survived" > "$dir.result"
+    echo "no-test"
+    return
+  fi
+  local status=0
+  front_end_check "$dir" "$file" "$command" "$root/$out/$id.front_end.log" || status=$?
+  case "$status" in
+    0) ;;
+    1) echo "no-build"; return ;;
+    2) echo "file not in the build of ${row_test[$id]}"; return ;;
+    *) echo "front end failed without an error, log $out/$id.front_end.log"; return ;;
+  esac
+
+  # A failed model build or a wall-clock timeout is no kill. The cycle
+  # watchdog of a testbench ends the simulation with a failure, which is.
+  status=0
+  (cd "$dir" && timeout "$timeout_seconds" bash -c "$command") > "$out/$id.log" 2>&1 < /dev/null \
+    || status=$?
+  if [ "$status" -eq 0 ]; then
+    echo "survived"
+  elif [ "$status" -eq 124 ]; then
+    echo "timed out after $timeout_seconds s"
+  elif grep -qE "^unit [A-Za-z0-9_]+: build failed|: FAIL build, see" "$out/$id.log"; then
+    echo "no-build"
   else
-    echo "killed" > "$dir.result"
+    echo "killed"
   fi
 }
 
@@ -177,15 +218,28 @@ throttle() {
   done
 }
 
+# Mutants whose test took longest in the last make test start first.
+test_seconds() {
+  awk -F'\t' -v name="$1" '$1 == name { print $3; found = 1 } END { if (!found) print 0 }' \
+    build/test/times.tsv 2> /dev/null || echo 0
+}
+
 declare -A baseline_tests=()
 for id in "${ids[@]}"; do
   baseline_tests[${row_test[$id]}]=1
 done
+mapfile -t ordered < <(
+  for id in "${ids[@]}"; do
+    printf '%s\t%s\n' "$(test_seconds "${row_test[$id]}")" "$id"
+  done | sort -t $'\t' -k1,1nr -k2,2 | cut -f2
+)
+
+start=$SECONDS
 for test in "${!baseline_tests[@]}"; do
   throttle
   run_baseline "$test" &
 done
-for id in "${ids[@]}"; do
+for id in "${ordered[@]}"; do
   throttle
   run_mutant "$id" &
 done
@@ -210,35 +264,39 @@ not_built=0
 gone=0
 for id in "${ids[@]}"; do
   result=$(cat "$out/$id.result" 2> /dev/null || echo "missing")
+  seconds=$(cat "$out/$id.seconds" 2> /dev/null || echo 0)
   where="${row_file[$id]}:${row_line[$id]}"
   case "$result" in
     killed)
       killed=$((killed + 1))
-      printf 'KILLED    %s %-32s %s\n' "$id" "$where" "${row_test[$id]}"
+      printf 'KILLED    %s %-32s %4d s  %s\n' "$id" "$where" "$seconds" "${row_test[$id]}"
       ;;
     survived)
       if [ -n "${row_waiver[$id]}" ]; then
         waived=$((waived + 1))
-        printf 'WAIVED    %s %-32s %s: %s\n' "$id" "$where" "${row_test[$id]}" "${row_waiver[$id]}"
+        printf 'WAIVED    %s %-32s %4d s  %s: %s\n' "$id" "$where" "$seconds" "${row_test[$id]}" \
+          "${row_waiver[$id]}"
       else
         survived=$((survived + 1))
-        printf 'SURVIVED  %s %-32s %s, log %s\n' "$id" "$where" "${row_test[$id]}" "$out/$id.log"
+        printf 'SURVIVED  %s %-32s %4d s  %s, log %s\n' "$id" "$where" "$seconds" "${row_test[$id]}" \
+          "$out/$id.log"
       fi
       ;;
-    no-build*)
+    no-build)
       not_built=$((not_built + 1))
-      printf 'NO-BUILD  %s %-32s %s\n' "$id" "$where" "$result"
+      printf 'NO-BUILD  %s %-32s %4d s  log %s\n' "$id" "$where" "$seconds" "$out/$id.front_end.log"
       ;;
     gone)
       gone=$((gone + 1))
-      printf 'GONE      %s %-32s line no longer holds the old text\n' "$id" "$where"
+      printf 'GONE      %s %-32s no line holds the old text\n' "$id" "$where"
       ;;
     *)
       failures=$((failures + 1))
-      printf 'ERROR     %s %-32s %s\n' "$id" "$where" "$result"
+      printf 'ERROR     %s %-32s %4d s  %s\n' "$id" "$where" "$seconds" "$result"
       ;;
   esac
 done
 
-echo "mutants: $killed killed, $survived survived, $waived waived, $not_built not built, $gone gone"
+echo "mutants: $killed killed, $survived survived, $waived waived, $not_built not built, $gone gone" \
+  "in $((SECONDS - start)) s on $jobs jobs"
 [ "$failures" -eq 0 ] && [ "$survived" -eq 0 ]
