@@ -5,22 +5,23 @@
 module pa_cache
   import pa_pkg::*;
 (
-    input  logic                 clk,
-    input  logic                 rst_n,
-           pa_frame_if.unit      frame,
-    input  eye_cfg_t             cfg,
-           pa_quad_if.dst        quad_in,
-           pa_pref_if.dir        pref,
-           pa_fill_req_if.src    fill_req,
-           pa_fill_done_if.cache fill_done,
-           pa_pix_if.src         pix_out,
-           pa_dbg_if.eye         dbg,
-    output logic                 cnt_lookup,
-    output logic                 cnt_miss,
-    output logic                 cnt_prefetch_fill,
-    output logic                 cnt_lookup_stall,
-    output logic                 cnt_ticket_wait,
-    output logic                 busy
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+           pa_frame_if.unit                      frame,
+    input  eye_cfg_t                             cfg,
+           pa_quad_if.dst                        quad_in,
+           pa_pref_if.dir                        pref,
+           pa_fill_req_if.src                    fill_req,
+           pa_fill_done_if.cache                 fill_done,
+           pa_pix_if.src                         pix_out,
+           pa_dbg_if.eye                         dbg,
+    output logic                 [CNT_INC_W-1:0] cnt_lookup,
+    output logic                 [CNT_INC_W-1:0] cnt_miss,
+    output logic                 [CNT_INC_W-1:0] cnt_prefetch_fill,
+    output logic                 [CNT_INC_W-1:0] cnt_pf_late,
+    output logic                                 cnt_lookup_stall,
+    output logic                                 cnt_ticket_wait,
+    output logic                                 busy
 );
 
   pa_dir_if dir_port ();
@@ -68,6 +69,7 @@ module pa_cache
       .cnt_lookup       (cnt_lookup),
       .cnt_miss         (cnt_miss),
       .cnt_prefetch_fill(cnt_prefetch_fill),
+      .cnt_pf_late      (cnt_pf_late),
       .busy             (dir_busy)
   );
 

@@ -38,6 +38,17 @@ package pa_cache_pkg;
     SLOT_ERROR   = 2'd3
   } slot_state_e;
 
+  // Set of a tile within its half, from the column bits above the half bit
+  // and the row. The row is mixed in so that a column of tiles, as left by
+  // the clamp at the source edge, spreads over the sets.
+  function automatic set_t tile_set(set_t column, set_t row);
+    return column + row;
+  endfunction
+
+  function automatic set_t set_column(set_t set, set_t row);
+    return set - row;
+  endfunction
+
   // ==========================================================================
   // Store geometry
   // ==========================================================================

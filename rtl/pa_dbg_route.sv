@@ -9,7 +9,8 @@ module pa_dbg_route
     input logic           rst_n,
           pa_dbg_if.eye   regs,
           pa_rd_if.client mem,
-          pa_dbg_if.regs  cache
+          pa_dbg_if.regs  cache,
+          pa_dbg_if.regs  hdr
 );
 
   localparam logic [RD_TAG_W-1:0] DebugTag = '0;
@@ -19,12 +20,11 @@ module pa_dbg_route
   // ==========================================================================
   logic to_mem;
   logic to_cache;
-  logic to_none;
-  logic unsupported;
+  logic to_hdr;
 
   assign to_mem = regs.req_target == DBG_MEMORY;
   assign to_cache = (regs.req_target == DBG_TILE_STORE) || (regs.req_target == DBG_DIRECTORY);
-  assign to_none = !to_mem && !to_cache;
+  assign to_hdr = regs.req_target == DBG_HDR_CACHE;
 
   assign mem.req_valid = regs.req_valid && to_mem;
   assign mem.req_addr = {regs.req_addr[AXI_ADDR_W-1:5], 5'b0};
@@ -35,14 +35,17 @@ module pa_dbg_route
   assign cache.req_target = regs.req_target;
   assign cache.req_addr = regs.req_addr;
 
-  assign regs.req_ready = to_mem ? mem.req_ready : (to_cache ? cache.req_ready : 1'b1);
+  assign hdr.req_valid = regs.req_valid && to_hdr;
+  assign hdr.req_target = regs.req_target;
+  assign hdr.req_addr = regs.req_addr;
 
-  // The header cache has no readback port yet, so its reads end with ERR.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      unsupported <= 1'b0;
+  always_comb begin
+    if (to_mem) begin
+      regs.req_ready = mem.req_ready;
+    end else if (to_cache) begin
+      regs.req_ready = cache.req_ready;
     end else begin
-      unsupported <= regs.req_valid && to_none;
+      regs.req_ready = hdr.req_ready;
     end
   end
 
@@ -60,15 +63,15 @@ module pa_dbg_route
       regs.rsp_err   <= 1'b0;
       regs.rsp_data  <= '0;
     end else begin
-      regs.rsp_valid <= mem_done || cache.rsp_valid || unsupported;
-      regs.rsp_err   <= (mem_done && mem.rsp_err) || (cache.rsp_valid && cache.rsp_err) ||
-                        unsupported;
+      regs.rsp_valid <= mem_done || cache.rsp_valid || hdr.rsp_valid;
+      regs.rsp_err   <= (mem_done && mem.rsp_err) || (cache.rsp_valid && cache.rsp_err)
+          || (hdr.rsp_valid && hdr.rsp_err);
       if (mem_done) begin
         regs.rsp_data <= mem.rsp_data;
       end else if (cache.rsp_valid) begin
         regs.rsp_data <= cache.rsp_data;
-      end else if (unsupported) begin
-        regs.rsp_data <= '0;
+      end else if (hdr.rsp_valid) begin
+        regs.rsp_data <= hdr.rsp_data;
       end
     end
   end

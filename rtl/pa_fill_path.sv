@@ -16,6 +16,7 @@ module pa_fill_path
            pa_rd_if.engine                  mesh_rd,
            pa_rd_if.engine                  layer_rd,
            pa_rd_if.engine                  debug_rd,
+           pa_dbg_if.eye                    hdr_dbg,
     output logic                [IRQ_W-1:0] evt,
     output logic                            cnt_tile_read,
     output logic                            cnt_tile_beat,
@@ -86,6 +87,7 @@ module pa_fill_path
       .pref       (hdr_pref),
       .hdr_rd     (hdr_rd.client),
       .tile_rd    (tile_rd.client),
+      .dbg        (hdr_dbg),
       .evt_hdr_err(cache_hdr_err)
   );
 

@@ -16,6 +16,7 @@ module pa_hdr_cache
            pa_pref_if.hdr                   pref,
            pa_rd_if.client                  hdr_rd,
            pa_rd_if.client                  tile_rd,
+           pa_dbg_if.eye                    dbg,
     output logic                            evt_hdr_err
 );
 
@@ -41,6 +42,7 @@ module pa_hdr_cache
   localparam int unsigned BeatWidth = $clog2(SECTORS_PER_TILE);
   localparam int unsigned TileDepth = 4;
   localparam int unsigned TileCountW = $clog2(TileDepth + 1);
+  localparam int unsigned DbgStatusBit = LineWidth;
 
   typedef enum logic [1:0] {
     LINE_INVALID = 2'd0,
@@ -68,6 +70,17 @@ module pa_hdr_cache
     mshr_t              mshr;
     logic [SecIdxW-1:0] sector;
   } hdr_req_t;
+
+  // Line status of a debug read with address bit 7 set
+  typedef struct packed {
+    logic [AXI_DATA_W-23-1:0] zero_high;
+    logic [SecYWidth-1:0]     sector_row;
+    logic [8-SecXWidth-1:0]   zero_col;
+    logic [SecXWidth-1:0]     sector_col;
+    logic [4:0]               zero_low;
+    logic                     locked;
+    line_state_e              state;
+  } line_status_t;
 
   typedef struct packed {
     entry_t                entry;
@@ -298,27 +311,30 @@ module pa_hdr_cache
   // ==========================================================================
   // Stage 1 actions
   // ==========================================================================
-  logic [TileCountW-1:0] tile_count;
-  logic                  s2_valid;
-  logic                  s3_valid;
-  logic                  credit_ok;
-  logic                  lookup_go;
-  logic                  do_wake;
-  logic                  do_hit_op;
-  logic                  do_merge;
-  logic                  do_miss;
-  logic [   SecIdxW-1:0] cand_sector;
-  logic [  TileColW-1:0] tile_cols;
-  logic [  TileColW-1:0] sector_cols;
-  logic                  hreq_in_ready;
+  logic  [TileCountW-1:0] tile_count;
+  logic                   s2_valid;
+  logic                   s3_valid;
+  logic                   credit_ok;
+  logic                   lookup_go;
+  logic                   do_wake;
+  logic                   do_hit_op;
+  logic                   do_merge;
+  logic                   do_miss;
+  logic  [   SecIdxW-1:0] cand_sector;
+  logic  [  TileColW-1:0] tile_cols;
+  logic  [  TileColW-1:0] sector_cols;
+  logic                   hreq_in_ready;
+  logic                   dbg_pending;
+  logic                   dbg_read;
+  line_t                  dbg_line;
 
   // Every op in flight may still need a tile queue slot.
   assign credit_ok = (tile_count + TileCountW'(s2_valid) + TileCountW'(s3_valid))
       < TileCountW'(TileDepth);
 
-  assign lookup_go = !abort && !wake_any && credit_ok && cand_valid
+  assign lookup_go = !abort && !dbg_pending && !wake_any && credit_ok && cand_valid
       && (hit || (victim_ok && mshr_free && hreq_in_ready));
-  assign do_wake = !abort && wake_any && credit_ok;
+  assign do_wake = !abort && !dbg_pending && wake_any && credit_ok;
   assign lk_pop = lookup_go && use_lk;
   assign pf_pop = lookup_go && !use_lk;
   assign do_hit_op = lk_pop && hit && (hit_state != LINE_PENDING);
@@ -483,8 +499,8 @@ module pa_hdr_cache
       .we   (hdr_rd.rsp_valid),
       .waddr(fill_line),
       .wdata(hdr_rd.rsp_data),
-      .re   (s2_valid),
-      .raddr(s2_line),
+      .re   (s2_valid || dbg_read),
+      .raddr(s2_valid ? s2_line : dbg_line),
       .rdata(sector_data)
   );
 
@@ -561,8 +577,65 @@ module pa_hdr_cache
   );
 
   assign tile_rd.req_addr = tile_head.addr;
-  assign tile_rd.req_len = AXI_LEN_W'(tile_head.len);
-  assign tile_rd.req_tag = RD_TAG_W'(tile_head.entry);
+  assign tile_rd.req_len  = AXI_LEN_W'(tile_head.len);
+  assign tile_rd.req_tag  = RD_TAG_W'(tile_head.entry);
+
+  // ==========================================================================
+  // Debug readback
+  // ==========================================================================
+  // A debug read holds off stage 1 while it waits, so it takes the sector
+  // RAM within two clocks however busy the lookups are. It sees the line as
+  // it was before any update of the clock in which it reads.
+  logic                        dbg_status;
+  logic                        dbg_rsp;
+  line_state_e                 dbg_state;
+  logic                        dbg_locked;
+  line_status_t                dbg_word;
+  logic         [TagWidth-1:0] dbg_tag;
+
+  assign dbg.req_ready = rst_n && !dbg_pending && !dbg_rsp;
+  assign dbg_read      = dbg_pending && !s2_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dbg_pending <= 1'b0;
+      dbg_rsp     <= 1'b0;
+    end else begin
+      dbg_rsp <= dbg_read;
+      if (dbg.req_valid && dbg.req_ready) begin
+        dbg_pending <= 1'b1;
+      end else if (dbg_read) begin
+        dbg_pending <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dbg.req_valid && dbg.req_ready) begin
+      dbg_line   <= dbg.req_addr[LineWidth-1:0];
+      dbg_status <= dbg.req_addr[DbgStatusBit];
+    end
+    if (dbg_read) begin
+      dbg_state  <= line_state[dbg_line];
+      dbg_locked <= line_lock[dbg_line];
+      dbg_tag    <= line_tag[dbg_line];
+    end
+  end
+
+  always_comb begin
+    dbg_word        = '0;
+    dbg_word.state  = dbg_state;
+    dbg_word.locked = dbg_locked;
+    if (dbg_state != LINE_INVALID) begin
+      dbg_word.sector_row = dbg_tag[TagWidth-1-:SecYWidth];
+      dbg_word.sector_col = {dbg_tag[SecXWidth-SetWidth-1:0], dbg_line[LineWidth-1:WayWidth]};
+    end
+  end
+
+  assign dbg.rsp_valid = dbg_rsp;
+  assign dbg.rsp_err = 1'b0;
+  assign dbg.rsp_data  = dbg_status ? AXI_DATA_W'(dbg_word)
+      : ((dbg_state == LINE_VALID) ? sector_data : '0);
 
   // ==========================================================================
   // Events
@@ -571,11 +644,12 @@ module pa_hdr_cache
 
   // verilator lint_off UNUSEDSIGNAL
   // The credit count keeps the tile queue from overflowing, and the tile
-  // beats go to the fill ring.
+  // beats go to the fill ring. A debug read uses only the line and the
+  // status bit of its address.
   logic unused_status;
   assign unused_status = ^{lk_count, pf_count, hreq_count, tile_in_ready, tile_rd.rsp_valid,
                            tile_rd.rsp_tag, tile_rd.rsp_data, tile_rd.rsp_last, tile_rd.rsp_err,
-                           hdr_rd.rsp_last};
+                           hdr_rd.rsp_last, dbg.req_target, dbg.req_addr};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

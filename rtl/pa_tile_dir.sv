@@ -5,22 +5,21 @@
 module pa_tile_dir
   import pa_pkg::*;
   import pa_cache_pkg::*;
-#(
-    parameter int unsigned PREFETCH_CAP = 384
-) (
-    input  logic                 clk,
-    input  logic                 rst_n,
-           pa_frame_if.unit      frame,
-           pa_dir_if.dir         dir,
-           pa_pref_if.dir        pref,
-           pa_retire_if.dir      retire,
-           pa_fill_req_if.src    fill_req,
-           pa_fill_done_if.cache fill_done,
-           pa_unit_dbg_if.unit   dbg,
-    output logic                 cnt_lookup,
-    output logic                 cnt_miss,
-    output logic                 cnt_prefetch_fill,
-    output logic                 busy
+(
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+           pa_frame_if.unit                      frame,
+           pa_dir_if.dir                         dir,
+           pa_pref_if.dir                        pref,
+           pa_retire_if.dir                      retire,
+           pa_fill_req_if.src                    fill_req,
+           pa_fill_done_if.cache                 fill_done,
+           pa_unit_dbg_if.unit                   dbg,
+    output logic                 [CNT_INC_W-1:0] cnt_lookup,
+    output logic                 [CNT_INC_W-1:0] cnt_miss,
+    output logic                 [CNT_INC_W-1:0] cnt_prefetch_fill,
+    output logic                 [CNT_INC_W-1:0] cnt_pf_late,
+    output logic                                 busy
 );
 
   localparam int unsigned QueueDepth = 4;
@@ -29,7 +28,6 @@ module pa_tile_dir
   localparam int unsigned FillDepth = 4;
   localparam int unsigned FillCountW = $clog2(FillDepth + 1);
   localparam int unsigned PrefCountW = $clog2(CACHE_SLOTS + 1);
-  localparam int unsigned BacklogW = 16;
   localparam int unsigned StampW = OUT_Y_W;
 
   typedef enum logic [1:0] {
@@ -42,6 +40,7 @@ module pa_tile_dir
     req_kind_e           kind;
     logic [TILE_X_W-1:0] tx;
     logic [TILE_Y_W-1:0] ty;
+    set_t                set;
     seq_t                seq;
     rtt_id_t             id;
     way_t                way;
@@ -70,9 +69,15 @@ module pa_tile_dir
   // ==========================================================================
   // Debug request
   // ==========================================================================
+  // A read stays open until its response. A queued read that an abort or
+  // flush discards is read again, and while the halves discard their
+  // queues a read bypasses them, so a read never waits for the next frame.
   logic                             dbg_pending;
+  logic                             dbg_queued;
   logic          [      SLOT_W-1:0] dbg_slot;
   logic          [CACHE_HALVES-1:0] dbg_push;
+  logic          [CACHE_HALVES-1:0] dbg_direct;
+  logic          [CACHE_HALVES-1:0] dbg_direct_q;
   logic          [CACHE_HALVES-1:0] dbg_rsp;
   dir_readback_t [CACHE_HALVES-1:0] dbg_data;
 
@@ -80,11 +85,21 @@ module pa_tile_dir
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      dbg_pending <= 1'b0;
-    end else if (dbg.req_valid && dbg.req_ready) begin
-      dbg_pending <= 1'b1;
-    end else if (|dbg_push) begin
-      dbg_pending <= 1'b0;
+      dbg_pending  <= 1'b0;
+      dbg_queued   <= 1'b0;
+      dbg_direct_q <= '0;
+    end else begin
+      if (dbg.req_valid && dbg.req_ready) begin
+        dbg_pending <= 1'b1;
+      end else if (|dbg_rsp) begin
+        dbg_pending <= 1'b0;
+      end
+      if ((|dbg_rsp) || discard) begin
+        dbg_queued <= 1'b0;
+      end else if (|dbg_push) begin
+        dbg_queued <= 1'b1;
+      end
+      dbg_direct_q <= dbg_direct;
     end
   end
 
@@ -113,20 +128,31 @@ module pa_tile_dir
   // ==========================================================================
   // Tickets
   // ==========================================================================
+  // The next two tickets are kept ready, so an allocation only selects one.
   ticket_t                    next_ticket;
+  ticket_t                    next_plus_one;
+  ticket_t                    next_plus_two;
   logic    [CACHE_HALVES-1:0] alloc;
   ticket_t [CACHE_HALVES-1:0] alloc_ticket;
 
   assign retire.issued   = next_ticket;
   assign dir.issued      = next_ticket;
   assign alloc_ticket[0] = next_ticket;
-  assign alloc_ticket[1] = next_ticket + ticket_t'(alloc[0]);
+  assign alloc_ticket[1] = alloc[0] ? next_plus_one : next_ticket;
 
   always_ff @(posedge clk) begin
     if (!rst_n || frame.flush) begin
-      next_ticket <= '0;
-    end else begin
-      next_ticket <= next_ticket + ticket_t'(alloc[0]) + ticket_t'(alloc[1]);
+      next_ticket   <= '0;
+      next_plus_one <= ticket_t'(1);
+      next_plus_two <= ticket_t'(2);
+    end else if (alloc[0] && alloc[1]) begin
+      next_ticket   <= next_plus_two;
+      next_plus_one <= next_plus_two + ticket_t'(1);
+      next_plus_two <= next_plus_two + ticket_t'(2);
+    end else if (alloc[0] || alloc[1]) begin
+      next_ticket   <= next_plus_one;
+      next_plus_one <= next_plus_two;
+      next_plus_two <= next_plus_two + ticket_t'(1);
     end
   end
 
@@ -138,7 +164,21 @@ module pa_tile_dir
   logic [CACHE_HALVES-1:0] pref_down;
   logic                    pref_room;
 
-  assign pref_room = pref_count < PrefCountW'(PREFETCH_CAP);
+  // Until the first demand lookup of a frame no slot is live, so the
+  // prefetch of the first lines may take more slots.
+  logic                    demand_seen;
+  logic [  PrefCountW-1:0] pref_cap;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || frame.flush) begin
+      demand_seen <= 1'b0;
+    end else if ((dir.req_valid & dir.req_ready) != '0) begin
+      demand_seen <= 1'b1;
+    end
+  end
+
+  assign pref_cap  = demand_seen ? PrefCountW'(PF_CAP) : PrefCountW'(PF_CAP_START);
+  assign pref_room = pref_count < pref_cap;
 
   always_ff @(posedge clk) begin
     if (!rst_n || frame.flush) begin
@@ -156,10 +196,12 @@ module pa_tile_dir
   logic      [CACHE_HALVES-1:0] fill_push;
   fill_req_t [CACHE_HALVES-1:0] fill_push_data;
   logic      [CACHE_HALVES-1:0] fill_room;
+  logic      [  FillCountW-1:0] fill_count     [CACHE_HALVES];
   logic      [CACHE_HALVES-1:0] queue_busy;
   logic      [CACHE_HALVES-1:0] ev_lookup;
   logic      [CACHE_HALVES-1:0] ev_miss;
   logic      [CACHE_HALVES-1:0] ev_pref_fill;
+  logic      [CACHE_HALVES-1:0] ev_pf_late;
 
   for (genvar h = 0; h < CACHE_HALVES; h++) begin : g_half
 
@@ -168,39 +210,58 @@ module pa_tile_dir
     // ========================================================================
     // Kept in flops rather than RAM: a flush clears every slot in one clock,
     // and the write stage, a table write-back and a fill completion update
-    // three different slots in the same clock.
-    slot_state_e                 st_state     [CACHE_SETS] [CACHE_WAYS];
-    tag_t                        st_tag       [CACHE_SETS] [CACHE_WAYS];
-    ticket_t                     st_ticket    [CACHE_SETS] [CACHE_WAYS];
-    seq_t                        st_pin       [CACHE_SETS] [CACHE_WAYS];
-    logic                        st_pin_valid [CACHE_SETS] [CACHE_WAYS];
-    logic                        st_held      [CACHE_SETS] [CACHE_WAYS];
-    logic                        st_pref      [CACHE_SETS] [CACHE_WAYS];
-    stamp_t                      st_stamp     [CACHE_SETS] [CACHE_WAYS];
-    way_t                        st_newest    [CACHE_SETS];
+    // three different slots in the same clock. The wide fields are packed
+    // arrays, so that synthesis never infers them as memories.
+    slot_state_e                                  st_state     [CACHE_SETS] [CACHE_WAYS];
+    logic                                         st_pin_valid [CACHE_SETS] [CACHE_WAYS];
+    logic                                         st_held      [CACHE_SETS] [CACHE_WAYS];
+    logic                                         st_pref      [CACHE_SETS] [CACHE_WAYS];
+    way_t                                         st_newest    [CACHE_SETS];
+    tag_t        [CACHE_SETS-1:0][CACHE_WAYS-1:0] st_tag;
+    ticket_t     [CACHE_SETS-1:0][CACHE_WAYS-1:0] st_ticket;
+    seq_t        [CACHE_SETS-1:0][CACHE_WAYS-1:0] st_pin;
+    stamp_t      [CACHE_SETS-1:0][CACHE_WAYS-1:0] st_stamp;
+    way_mask_t   [CACHE_SETS-1:0]                 st_pf_fill;
 
     // ========================================================================
     // Request queue
     // ========================================================================
     // Requests stay queued until the write stage completes them, so a
     // replay rewinds the read pointer to the head and keeps their order.
-    dir_req_t                    queue        [QueueDepth];
-    logic        [QueuePtrW-1:0] queue_head;
-    logic        [QueueCntW-1:0] queue_count;
-    logic        [QueueCntW-1:0] queue_issued;
-    logic                        queue_room;
-    logic                        push;
-    dir_req_t                    push_req;
-    logic                        read_fire;
-    logic                        w_done;
-    logic                        w_replay;
+    dir_req_t                                     queue        [QueueDepth];
+    logic        [ QueuePtrW-1:0]                 queue_head;
+    logic        [ QueueCntW-1:0]                 queue_count;
+    logic        [ QueueCntW-1:0]                 queue_issued;
+    logic                                         queue_room;
+    logic                                         queue_ahead;
+    logic                                         push;
+    dir_req_t                                     push_req;
+    logic                                         read_fire;
+    logic                                         w_done;
+    logic                                         w_replay;
 
     assign queue_room = !discard && (queue_count < QueueCntW'(QueueDepth));
 
+    dir_req_t dbg_req;
+
+    always_comb begin
+      dbg_req      = '0;
+      dbg_req.kind = REQ_DEBUG;
+      dbg_req.set  = dbg_slot[HALF_ADDR_W-1:WAY_W];
+      dbg_req.way  = dbg_slot[WAY_W-1:0];
+    end
+
     assign dir.req_ready[h] = rst_n && queue_room;
     assign dbg_push[h] = rst_n && queue_room && !dir.req_valid[h]
-        && dbg_pending && (dbg_slot[SLOT_W-1] == HALF_W'(h));
+        && dbg_pending && !dbg_queued && (dbg_slot[SLOT_W-1] == HALF_W'(h));
+    assign dbg_direct[h] = rst_n && discard && dbg_pending && !dbg_queued
+        && !dbg_direct_q[h] && (dbg_slot[SLOT_W-1] == HALF_W'(h));
+    // A prefetch is taken only while the fill queue has room for it and for
+    // every request ahead of it, so it never reaches the write stage without
+    // room and is never dropped for that reason.
     assign pref.tile_ready[h] = rst_n && queue_room && frame.run && pref_room
+        && ((QueueCntW + 1)'(fill_count[h]) + (QueueCntW + 1)'(queue_count)
+            < (QueueCntW + 1)'(FillDepth))
         && !dir.req_valid[h] && !dbg_push[h];
 
     always_comb begin
@@ -211,18 +272,18 @@ module pa_tile_dir
         push_req.kind = REQ_DEMAND;
         push_req.tx   = dir.req_tx[h];
         push_req.ty   = dir.req_ty[h];
+        push_req.set  = tile_set(dir.req_tx[h][HALF_W+:SET_W], dir.req_ty[h][SET_W-1:0]);
         push_req.seq  = dir.req_seq[h];
         push_req.id   = dir.req_id[h];
       end else if (dbg_push[h]) begin
-        push          = 1'b1;
-        push_req.kind = REQ_DEBUG;
-        push_req.tx   = {{(TILE_X_W - SET_W - 1) {1'b0}}, dbg_slot[HALF_ADDR_W-1:WAY_W], 1'(h)};
-        push_req.way  = dbg_slot[WAY_W-1:0];
+        push     = 1'b1;
+        push_req = dbg_req;
       end else if (pref.tile_valid[h] && pref.tile_ready[h]) begin
         push          = 1'b1;
         push_req.kind = REQ_PREFETCH;
         push_req.tx   = pref.tile_tx[h];
         push_req.ty   = pref.tile_ty[h];
+        push_req.set  = tile_set(pref.tile_tx[h][HALF_W+:SET_W], pref.tile_ty[h][SET_W-1:0]);
       end
     end
 
@@ -232,7 +293,8 @@ module pa_tile_dir
       end
     end
 
-    assign read_fire = !discard && !w_replay && (queue_issued < queue_count);
+    assign queue_ahead = queue_issued < queue_count;
+    assign read_fire   = !discard && !w_replay && queue_ahead;
 
     always_ff @(posedge clk) begin
       if (!rst_n || discard) begin
@@ -255,26 +317,148 @@ module pa_tile_dir
     // ========================================================================
     // Read stage
     // ========================================================================
+    // The read stage resolves the tag match and the victim from the set as
+    // read, so the write stage only chooses the outcome.
     dir_req_t                     r_req;
     set_t                         r_set;
-    logic                         w_valid;
-    dir_req_t                     w_req;
-    set_t                         w_set;
-    tag_t                         w_tag;
-    slot_state_e [CACHE_WAYS-1:0] w_state;
-    tag_t        [CACHE_WAYS-1:0] w_way_tag;
-    ticket_t     [CACHE_WAYS-1:0] w_ticket;
-    seq_t        [CACHE_WAYS-1:0] w_pin;
-    way_mask_t                    w_pin_valid;
-    way_mask_t                    w_held;
-    way_mask_t                    w_pref;
-    way_mask_t                    w_pinned;
-    way_mask_t                    w_recent;
-    way_mask_t   [CACHE_WAYS-1:0] w_before;
-    way_t                         w_newest;
+    tag_t                         r_tag;
+    slot_state_e [CACHE_WAYS-1:0] r_state;
+    tag_t        [CACHE_WAYS-1:0] r_way_tag;
+    ticket_t     [CACHE_WAYS-1:0] r_ticket;
+    seq_t        [CACHE_WAYS-1:0] r_pin;
+    stamp_t      [CACHE_WAYS-1:0] r_stamp;
+    way_mask_t                    r_pin_valid;
+    way_mask_t                    r_held;
+    way_mask_t                    r_pref;
+    way_mask_t                    r_pf_fill;
+    way_t                         r_newest;
+    stamp_t                       recent_floor;
 
-    assign r_req = queue[QueuePtrW'(queue_head+queue_issued)];
-    assign r_set = r_req.tx[HALF_W+:SET_W];
+    assign r_req = dbg_direct[h] ? dbg_req : queue[QueuePtrW'(queue_head+queue_issued)];
+    assign r_set = r_req.set;
+    assign r_tag = {r_req.tx[TILE_X_W-1-:TAG_X_W], r_req.ty};
+
+    // A slot is recent when touched in this output line or the one before
+    assign recent_floor = (dir.epoch == '0) ? '0 : dir.epoch - 1'b1;
+
+    always_comb begin
+      r_newest = st_newest[r_set];
+      for (int w = 0; w < CACHE_WAYS; w++) begin
+        r_state[w]     = st_state[r_set][w];
+        r_way_tag[w]   = st_tag[r_set][w];
+        r_ticket[w]    = st_ticket[r_set][w];
+        r_pin[w]       = st_pin[r_set][w];
+        r_stamp[w]     = st_stamp[r_set][w];
+        r_pin_valid[w] = st_pin_valid[r_set][w];
+        r_held[w]      = st_held[r_set][w];
+        r_pref[w]      = st_pref[r_set][w];
+        r_pf_fill[w]   = st_pf_fill[r_set][w];
+      end
+    end
+
+    // Tag match
+    way_mask_t r_hit_vec;
+    way_t      r_hit_way;
+
+    always_comb begin
+      for (int w = 0; w < CACHE_WAYS; w++) begin
+        r_hit_vec[w] = (r_state[w] != SLOT_INVALID) && (r_way_tag[w] == r_tag);
+      end
+      r_hit_way = '0;
+      for (int w = CACHE_WAYS - 1; w >= 0; w--) begin
+        if (r_hit_vec[w]) begin
+          r_hit_way = way_t'(w);
+        end
+      end
+    end
+
+    // ========================================================================
+    // Victim
+    // ========================================================================
+    // Least recently touched eligible way. When every eligible way was
+    // touched in this line or the last, the set holds more live tiles than
+    // ways, and the newest allocation is replaced to keep the older ones.
+    // The way that the write stage hits in this clock is excluded, because
+    // its pin and HELD are written only at the end of the clock.
+    logic      do_hit;
+    way_t      hit_way;
+    set_t      w_set;
+    way_mask_t r_invalid;
+    way_mask_t r_eligible;
+    way_mask_t r_victim_vec;
+    way_t      r_victim;
+
+    always_comb begin
+      way_mask_t lru;
+      way_mask_t recent;
+      logic      crowded;
+      for (int w = 0; w < CACHE_WAYS; w++) begin
+        r_invalid[w] = r_state[w] == SLOT_INVALID;
+        recent[w] = r_stamp[w] >= recent_floor;
+        r_eligible[w] = r_invalid[w] || ((r_state[w] != SLOT_PENDING) && !r_held[w]
+            && !(r_pin_valid[w] && (r_pin[w] >= retire.retired)));
+      end
+      if (do_hit && (w_set == r_set)) begin
+        r_eligible[hit_way] = 1'b0;
+      end
+
+      lru     = '0;
+      crowded = 1'b1;
+      for (int w = 0; w < CACHE_WAYS; w++) begin
+        lru[w] = r_eligible[w];
+        for (int v = 0; v < CACHE_WAYS; v++) begin
+          if ((v != w) && r_eligible[v] && ((r_stamp[v] < r_stamp[w])
+              || ((r_stamp[v] == r_stamp[w]) && (v < w)))) begin
+            lru[w] = 1'b0;
+          end
+        end
+        if (r_eligible[w] && !recent[w]) begin
+          crowded = 1'b0;
+        end
+      end
+
+      if ((r_eligible & r_invalid) != '0) begin
+        r_victim_vec = r_eligible & r_invalid & ~((r_eligible & r_invalid) - 1'b1);
+      end else if (crowded && r_eligible[r_newest]) begin
+        r_victim_vec = way_mask_t'(1) << r_newest;
+      end else begin
+        r_victim_vec = lru;
+      end
+
+      r_victim = '0;
+      for (int w = 0; w < CACHE_WAYS; w++) begin
+        if (r_victim_vec[w]) begin
+          r_victim = way_t'(w);
+        end
+      end
+    end
+
+    // ========================================================================
+    // Read-to-write registers
+    // ========================================================================
+    // The set fields are captured whenever a request waits to be read. A
+    // capture under a replay is dropped with its valid bit.
+    logic          w_valid;
+    dir_req_t      w_req;
+    tag_t          w_tag;
+    logic          w_hit;
+    way_t          w_hit_way;
+    logic          w_hit_pending;
+    ticket_t       w_hit_ticket;
+    logic          w_hit_pref;
+    logic          w_hit_pf_fill;
+    logic          victim_found;
+    way_t          victim;
+    logic          w_victim_pref;
+    dir_readback_t w_dbg_data;
+
+    assign w_set = w_req.set;
+
+    // verilator lint_off UNUSEDSIGNAL
+    // The way of a debug read is used in the read stage only.
+    logic unused_way;
+    assign unused_way = ^w_req.way;
+    // verilator lint_on UNUSEDSIGNAL
 
     always_ff @(posedge clk) begin
       if (!rst_n || discard) begin
@@ -285,26 +469,43 @@ module pa_tile_dir
     end
 
     always_ff @(posedge clk) begin
-      if (read_fire) begin
-        w_req    <= r_req;
-        w_set    <= r_set;
-        w_tag    <= {r_req.tx[TILE_X_W-1-:TAG_X_W], r_req.ty};
-        w_newest <= st_newest[r_set];
-        for (int w = 0; w < CACHE_WAYS; w++) begin
-          w_state[w]     <= st_state[r_set][w];
-          w_way_tag[w]   <= st_tag[r_set][w];
-          w_ticket[w]    <= st_ticket[r_set][w];
-          w_pin[w]       <= st_pin[r_set][w];
-          w_pin_valid[w] <= st_pin_valid[r_set][w];
-          w_held[w]      <= st_held[r_set][w];
-          w_pref[w]      <= st_pref[r_set][w];
-          w_pinned[w]    <= st_pin_valid[r_set][w] && (st_pin[r_set][w] >= retire.retired);
-          w_recent[w]    <= (st_stamp[r_set][w] + 1'b1) >= dir.epoch;
-          for (int v = 0; v < CACHE_WAYS; v++) begin
-            w_before[w][v] <= (st_stamp[r_set][w] < st_stamp[r_set][v])
-                || ((st_stamp[r_set][w] == st_stamp[r_set][v]) && (w < v));
-          end
-        end
+      if (queue_ahead) begin
+        w_req         <= r_req;
+        w_tag         <= r_tag;
+        w_hit         <= r_hit_vec != '0;
+        w_hit_way     <= r_hit_way;
+        w_hit_pending <= r_state[r_hit_way] == SLOT_PENDING;
+        w_hit_ticket  <= r_ticket[r_hit_way];
+        w_hit_pref    <= r_pref[r_hit_way];
+        w_hit_pf_fill <= r_pf_fill[r_hit_way];
+        victim_found  <= r_eligible != '0;
+        victim        <= r_victim;
+        w_victim_pref <= !r_invalid[r_victim] && r_pref[r_victim];
+      end
+    end
+
+    // Directory entry of a debug read
+    way_t dbg_way;
+
+    assign dbg_way = r_req.way;
+
+    always_ff @(posedge clk) begin
+      if ((queue_ahead || dbg_direct[h]) && (r_req.kind == REQ_DEBUG)) begin
+        w_dbg_data <= '{
+            zero: '0,
+            prefetched: r_pref[dbg_way],
+            held: r_held[dbg_way],
+            pin_valid: r_pin_valid[dbg_way],
+            pin: r_pin[dbg_way],
+            ticket: r_ticket[dbg_way],
+            ty: r_way_tag[dbg_way][TILE_Y_W-1:0],
+            tx: {
+              r_way_tag[dbg_way][TAG_W-1-:TAG_X_W],
+              set_column(r_set, r_way_tag[dbg_way][SET_W-1:0]),
+              1'(h)
+            },
+            state: r_state[dbg_way]
+        };
       end
     end
 
@@ -313,106 +514,35 @@ module pa_tile_dir
     // ========================================================================
     // The previous write-stage result is the only change the read stage
     // could not see.
-    logic      last_valid;
-    logic      last_alloc;
-    set_t      last_set;
-    tag_t      last_tag;
-    way_t      last_way;
-    ticket_t   last_ticket;
-    logic      last_alloc_pref;
+    logic    last_valid;
+    logic    last_alloc;
+    set_t    last_set;
+    tag_t    last_tag;
+    way_t    last_way;
+    ticket_t last_ticket;
+    logic    last_alloc_pref;
 
-    logic      same_set;
-    logic      merge;
-    way_mask_t hit_vec;
-    logic      hit;
-    way_t      hit_way;
-    logic      hit_pending;
-    ticket_t   hit_ticket;
-    way_mask_t eligible;
-    way_mask_t victim_vec;
-    logic      victim_found;
-    way_t      victim;
-    logic      is_demand;
-    logic      is_prefetch;
-    logic      is_debug;
-    logic      do_hit;
-    logic      do_alloc;
-    logic      no_victim;
-    logic      w_stall;
+    logic    same_set;
+    logic    merge;
+    logic    hit;
+    logic    hit_pending;
+    ticket_t hit_ticket;
+    logic    is_demand;
+    logic    is_prefetch;
+    logic    is_debug;
+    logic    do_alloc;
+    logic    no_victim;
+    logic    w_stall;
 
     assign is_demand   = w_req.kind == REQ_DEMAND;
     assign is_prefetch = w_req.kind == REQ_PREFETCH;
     assign is_debug    = w_req.kind == REQ_DEBUG;
     assign same_set    = last_valid && (last_set == w_set);
     assign merge       = same_set && last_alloc && (last_tag == w_tag);
-
-    always_comb begin
-      hit_vec = '0;
-      for (int w = 0; w < CACHE_WAYS; w++) begin
-        hit_vec[w] = (w_state[w] != SLOT_INVALID) && (w_way_tag[w] == w_tag);
-      end
-      hit_way = '0;
-      for (int w = CACHE_WAYS - 1; w >= 0; w--) begin
-        if (hit_vec[w]) begin
-          hit_way = way_t'(w);
-        end
-      end
-      hit         = merge || (hit_vec != '0);
-      hit_way     = merge ? last_way : hit_way;
-      hit_pending = merge || (w_state[hit_way] == SLOT_PENDING);
-      hit_ticket  = merge ? last_ticket : w_ticket[hit_way];
-    end
-
-    // ========================================================================
-    // Victim
-    // ========================================================================
-    // Least recently touched eligible way. When every eligible way was
-    // touched in this line or the last, the set holds more live tiles than
-    // ways, and the newest allocation is replaced to keep the older ones.
-    always_comb begin
-      way_mask_t invalid;
-      way_mask_t lru;
-      logic      crowded;
-      invalid  = '0;
-      eligible = '0;
-      for (int w = 0; w < CACHE_WAYS; w++) begin
-        invalid[w]  = w_state[w] == SLOT_INVALID;
-        eligible[w] = invalid[w] || ((w_state[w] != SLOT_PENDING) && !w_held[w] && !w_pinned[w]);
-      end
-      if (same_set && !last_alloc) begin
-        eligible[last_way] = 1'b0;
-      end
-
-      lru     = '0;
-      crowded = 1'b1;
-      for (int w = 0; w < CACHE_WAYS; w++) begin
-        lru[w] = eligible[w];
-        for (int v = 0; v < CACHE_WAYS; v++) begin
-          if ((v != w) && eligible[v] && !w_before[w][v]) begin
-            lru[w] = 1'b0;
-          end
-        end
-        if (eligible[w] && !w_recent[w]) begin
-          crowded = 1'b0;
-        end
-      end
-
-      if ((eligible & invalid) != '0) begin
-        victim_vec = eligible & invalid & ~((eligible & invalid) - 1'b1);
-      end else if (crowded && eligible[w_newest]) begin
-        victim_vec = way_mask_t'(1) << w_newest;
-      end else begin
-        victim_vec = lru;
-      end
-
-      victim_found = eligible != '0;
-      victim       = '0;
-      for (int w = 0; w < CACHE_WAYS; w++) begin
-        if (victim_vec[w]) begin
-          victim = way_t'(w);
-        end
-      end
-    end
+    assign hit         = merge || w_hit;
+    assign hit_way     = merge ? last_way : w_hit_way;
+    assign hit_pending = merge || w_hit_pending;
+    assign hit_ticket  = merge ? last_ticket : w_hit_ticket;
 
     // ========================================================================
     // Decision
@@ -458,8 +588,8 @@ module pa_tile_dir
         };
 
     assign pref_up[h] = do_alloc && is_prefetch;
-    assign pref_down[h] = (do_alloc && (w_state[victim] != SLOT_INVALID) && w_pref[victim])
-        || (do_hit && is_demand && !merge && w_pref[hit_way])
+    assign pref_down[h] = (do_alloc && w_victim_pref)
+        || (do_hit && is_demand && !merge && w_hit_pref)
         || (do_hit && is_demand && merge && last_alloc_pref);
 
     always_ff @(posedge clk) begin
@@ -482,9 +612,11 @@ module pa_tile_dir
       end
     end
 
-    assign ev_lookup[h]    = is_demand && (do_hit || do_alloc);
-    assign ev_miss[h]      = is_demand && do_alloc;
+    assign ev_lookup[h] = is_demand && (do_hit || do_alloc);
+    assign ev_miss[h] = is_demand && do_alloc;
     assign ev_pref_fill[h] = is_prefetch && do_alloc;
+    assign ev_pf_late[h]   = is_demand && do_hit
+        && (merge ? last_alloc_pref : (w_hit_pending && w_hit_pf_fill));
 
     // ========================================================================
     // Lookup response
@@ -517,21 +649,8 @@ module pa_tile_dir
     // ========================================================================
     // Debug readback
     // ========================================================================
-    assign dbg_rsp[h] = w_valid && !discard && is_debug;
-
-    always_comb begin
-      way_t w;
-      w                      = w_req.way;
-      dbg_data[h]            = '0;
-      dbg_data[h].state      = w_state[w];
-      dbg_data[h].tx         = {w_way_tag[w][TAG_W-1-:TAG_X_W], w_set, 1'(h)};
-      dbg_data[h].ty         = w_way_tag[w][TILE_Y_W-1:0];
-      dbg_data[h].ticket     = w_ticket[w];
-      dbg_data[h].pin        = w_pin[w];
-      dbg_data[h].pin_valid  = w_pin_valid[w];
-      dbg_data[h].held       = w_held[w];
-      dbg_data[h].prefetched = w_pref[w];
-    end
+    assign dbg_rsp[h]  = (w_valid && !discard && is_debug) || dbg_direct_q[h];
+    assign dbg_data[h] = w_dbg_data;
 
     // ========================================================================
     // Slot update
@@ -604,9 +723,10 @@ module pa_tile_dir
       end
 
       if (do_alloc) begin
-        st_tag[w_set][victim]    <= w_tag;
-        st_ticket[w_set][victim] <= alloc_ticket[h];
-        st_stamp[w_set][victim]  <= dir.epoch;
+        st_tag[w_set][victim]     <= w_tag;
+        st_ticket[w_set][victim]  <= alloc_ticket[h];
+        st_pf_fill[w_set][victim] <= is_prefetch;
+        st_stamp[w_set][victim]   <= dir.epoch;
         if (is_demand) begin
           st_pin[w_set][victim] <= w_req.seq;
         end
@@ -624,7 +744,6 @@ module pa_tile_dir
   fill_req_t [CACHE_HALVES-1:0] fill_out_data;
   logic      [CACHE_HALVES-1:0] fill_pop;
   logic      [CACHE_HALVES-1:0] fill_next;
-  logic      [  FillCountW-1:0] unused_fill_count[CACHE_HALVES];
 
   for (genvar h = 0; h < CACHE_HALVES; h++) begin : g_fill
     pa_fifo #(
@@ -640,7 +759,7 @@ module pa_tile_dir
         .out_valid(fill_out_valid[h]),
         .out_ready(fill_pop[h]),
         .out_data (fill_out_data[h]),
-        .count    (unused_fill_count[h])
+        .count    (fill_count[h])
     );
 
     assign fill_next[h] = fill_out_valid[h] && (fill_out_data[h].ticket == send_ticket);
@@ -659,38 +778,13 @@ module pa_tile_dir
   end
 
   // ==========================================================================
-  // Counter pulses
+  // Counter events
   // ==========================================================================
-  // Two halves can count in one clock, so each event class keeps a backlog
-  // and pulses once per clock until it is drained.
-  logic [BacklogW-1:0] backlog_lookup;
-  logic [BacklogW-1:0] backlog_miss;
-  logic [BacklogW-1:0] backlog_pref;
+  assign cnt_lookup        = CNT_INC_W'(ev_lookup[0]) + CNT_INC_W'(ev_lookup[1]);
+  assign cnt_miss          = CNT_INC_W'(ev_miss[0]) + CNT_INC_W'(ev_miss[1]);
+  assign cnt_prefetch_fill = CNT_INC_W'(ev_pref_fill[0]) + CNT_INC_W'(ev_pref_fill[1]);
+  assign cnt_pf_late       = CNT_INC_W'(ev_pf_late[0]) + CNT_INC_W'(ev_pf_late[1]);
 
-  function automatic logic [BacklogW:0] drain_backlog(logic [BacklogW-1:0] backlog,
-                                                      logic [CACHE_HALVES-1:0] events);
-    logic [BacklogW-1:0] total;
-    logic                pulse;
-    total = backlog + BacklogW'(events[0]) + BacklogW'(events[1]);
-    pulse = total != '0;
-    return {pulse, total - BacklogW'(pulse)};
-  endfunction
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      backlog_lookup    <= '0;
-      backlog_miss      <= '0;
-      backlog_pref      <= '0;
-      cnt_lookup        <= 1'b0;
-      cnt_miss          <= 1'b0;
-      cnt_prefetch_fill <= 1'b0;
-    end else begin
-      {cnt_lookup, backlog_lookup}      <= drain_backlog(backlog_lookup, ev_lookup);
-      {cnt_miss, backlog_miss}          <= drain_backlog(backlog_miss, ev_miss);
-      {cnt_prefetch_fill, backlog_pref} <= drain_backlog(backlog_pref, ev_pref_fill);
-    end
-  end
-
-  assign busy = (|queue_busy) || (|fill_out_valid);
+  assign busy              = (|queue_busy) || (|fill_out_valid);
 
 endmodule

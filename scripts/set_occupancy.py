@@ -23,11 +23,18 @@ SETS = HALF_SLOTS // WAYS
 LEAD_LINES = 4
 QUEUE_PIXELS = 2048
 LOOKUP_PIXELS = 32
-LENS_CORNER_PX = 40.0
-CHROMA_SPREAD = 0.005
+LOOKUP_BOUND = WAYS
 
-ROLLS = np.arange(0.0, 10.01, 0.5)
+ROLLS = np.round(np.arange(-10.0, 10.01, 0.5), 2)
 SCALES = np.round(np.arange(0.8, 1.301, 0.1), 2)
+
+# Identity mesh is the target condition. The lens mesh is a barrel of 40
+# pixels at the corner, with red and blue scaled by +0.5 % and -0.5 % about
+# the center.
+MESHES = {
+    "identity": (0.0, (1.0,)),
+    "lens": (40.0, (1.005, 1.0, 0.995)),
+}
 
 # Sampler positions are taken every SEGMENT pixels on 8 consecutive lines at
 # five places from top to bottom, and a band's tiles are the union of its
@@ -37,22 +44,32 @@ SEGMENT = 512
 START_LINES = 8
 PLACES = (0, 760, 1532, 2300, HEIGHT - START_LINES - LEAD_LINES - 2)
 BAND_SEGMENTS = (LEAD_LINES * WIDTH + QUEUE_PIXELS) // SEGMENT
+LINE_SEGMENTS = WIDTH // SEGMENT
+STARTS = START_LINES * LINE_SEGMENTS
 
 CENTER = np.array([(WIDTH - 1) / 2.0, (HEIGHT - 1) / 2.0])
 CORNER_RADIUS = float(np.hypot(*CENTER))
 
+# Set index within a half, as functions of the column pair (column >> 1)
+# and the row. SELECTED is the one of pa_tile_dir.
 INDICES = {
-    "a": ("column mod S", lambda column, row: column % SETS),
-    "b": ("(column >> 1) mod S", lambda column, row: (column >> 1) % SETS),
-    "c": ("((column >> 1) + row) mod S", lambda column, row: ((column >> 1) + row) % SETS),
+    "a": ("pair mod S", lambda pair, row: pair % SETS),
+    "b": ("(pair + row) mod S", lambda pair, row: (pair + row) % SETS),
+    "c": ("(pair - row) mod S", lambda pair, row: (pair - row) % SETS),
+    "d": ("(pair + 2 row) mod S", lambda pair, row: (pair + 2 * row) % SETS),
+    "e": ("(pair + (row >> 1)) mod S", lambda pair, row: (pair + (row >> 1)) % SETS),
+    "f": ("(3 pair + row) mod S", lambda pair, row: (3 * pair + row) % SETS),
+    "g": ("(pair + 3 row) mod S", lambda pair, row: (pair + 3 * row) % SETS),
 }
+SELECTED = "b"
 
 
 # -----------------------------------------------------------------------------
 # Tiles touched by one output line
 # -----------------------------------------------------------------------------
 
-def line_tiles(y, roll, scale):
+def line_tiles(y, roll, scale, mesh):
+    corner_px, spreads = MESHES[mesh]
     x = np.arange(WIDTH, dtype=np.float64)
     dx = x - CENTER[0]
     dy = np.full_like(x, y - CENTER[1])
@@ -64,12 +81,12 @@ def line_tiles(y, roll, scale):
 
     # Barrel mesh in output space
     radius = np.hypot(dx, dy) / CORNER_RADIUS
-    gain = LENS_CORNER_PX / CORNER_RADIUS * radius * radius
+    gain = corner_px / CORNER_RADIUS * radius * radius
     u += dx * gain
     v += dy * gain
 
     ids = []
-    for spread in (1.0 + CHROMA_SPREAD, 1.0, 1.0 - CHROMA_SPREAD):
+    for spread in spreads:
         cu = CENTER[0] + spread * (u - CENTER[0])
         cv = CENTER[1] + spread * (v - CENTER[1])
         tu = np.floor(cu).astype(np.int64)
@@ -82,11 +99,10 @@ def line_tiles(y, roll, scale):
     return np.stack(ids)
 
 
-def per_set(live, index):
-    column = live % TILE_COLUMNS
-    row = live // TILE_COLUMNS
-    slot_set = INDICES[index][1](column, row)
-    return np.bincount((column & 1) * SETS + slot_set, minlength=2 * SETS)
+def set_key(tiles, index):
+    column = tiles % TILE_COLUMNS
+    row = tiles // TILE_COLUMNS
+    return (column & 1) * SETS + INDICES[index][1](column >> 1, row)
 
 
 # -----------------------------------------------------------------------------
@@ -94,7 +110,7 @@ def per_set(live, index):
 # -----------------------------------------------------------------------------
 
 # Distinct tiles of one set under every run of LOOKUP_PIXELS, at half-run steps.
-def window_worst(ids):
+def window_worst(ids, index):
     step = LOOKUP_PIXELS // 2
     runs = WIDTH // step - 1
     starts = np.arange(runs) * step
@@ -102,8 +118,7 @@ def window_worst(ids):
     tiles = np.sort(ids[:, cols].transpose(1, 0, 2).reshape(runs, -1), axis=1)
     first = np.ones_like(tiles, dtype=bool)
     first[:, 1:] = tiles[:, 1:] != tiles[:, :-1]
-    column = tiles % TILE_COLUMNS
-    key = np.arange(runs)[:, None] * 2 * SETS + (column & 1) * SETS + (column >> 1) % SETS
+    key = np.arange(runs)[:, None] * 2 * SETS + set_key(tiles, index)
     return int(np.bincount(key[first], minlength=runs * 2 * SETS).max())
 
 
@@ -111,25 +126,38 @@ def window_worst(ids):
 # Worst case over every band of one pose
 # -----------------------------------------------------------------------------
 
-def worst_sets(roll, scale):
+def worst_sets(roll, scale, mesh):
     worst = {index: 0 for index in INDICES}
     worst["live"] = 0
     worst["window"] = 0
     for top in PLACES:
-        segments = []
-        for y in range(top, top + START_LINES + LEAD_LINES + 1):
-            ids = line_tiles(y, roll, scale)
-            if (y - top) % 3 == 0:
-                worst["window"] = max(worst["window"], window_worst(ids))
-            for part in ids.reshape(12, WIDTH // SEGMENT, SEGMENT).transpose(1, 0, 2):
-                segments.append(np.unique(part))
+        tile_list = []
+        segment_list = []
+        for line in range(START_LINES + LEAD_LINES + 1):
+            ids = line_tiles(top + line, roll, scale, mesh)
+            if line % 3 == 0:
+                worst["window"] = max(worst["window"], window_worst(ids, SELECTED))
+            for part, segment in enumerate(
+                    ids.reshape(ids.shape[0], LINE_SEGMENTS, SEGMENT).transpose(1, 0, 2)):
+                unique = np.unique(segment)
+                tile_list.append(unique)
+                segment_list.append(np.full(unique.size, line * LINE_SEGMENTS + part))
 
-        for first in range(START_LINES * WIDTH // SEGMENT):
-            live = np.unique(np.concatenate(segments[first:first + BAND_SEGMENTS]))
-            half = (live % TILE_COLUMNS) & 1
-            worst["live"] = max(worst["live"], int(np.bincount(half, minlength=2).max()))
-            for index in INDICES:
-                worst[index] = max(worst[index], int(per_set(live, index).max()))
+        # Tiles against segments, summed over every band of BAND_SEGMENTS
+        tiles, slot = np.unique(np.concatenate(tile_list), return_inverse=True)
+        segments = np.concatenate(segment_list)
+        present = np.zeros((tiles.size, segments.max() + 2), dtype=np.int32)
+        present[slot, segments + 1] = 1
+        present = np.cumsum(present, axis=1)
+        first = np.arange(STARTS)
+        live = (present[:, first + BAND_SEGMENTS] - present[:, first]) > 0
+
+        tile, start = np.nonzero(live)
+        half = start * 2 + (tiles[tile] % TILE_COLUMNS & 1)
+        worst["live"] = max(worst["live"], int(np.bincount(half).max()))
+        for index in INDICES:
+            key = start * 2 * SETS + set_key(tiles[tile], index)
+            worst[index] = max(worst[index], int(np.bincount(key).max()))
     return worst
 
 
@@ -137,33 +165,62 @@ def worst_sets(roll, scale):
 # Report
 # -----------------------------------------------------------------------------
 
-def main():
-    table = {}
+def report(mesh, table):
+    print(f"{mesh} mesh: worst set over roll {ROLLS[0]:+.1f} to {ROLLS[-1]:+.1f} degrees")
+    print("scale " + "".join(f"{'(' + index + ')':>6s}" for index in INDICES)
+          + f"{'half':>7s}{'window':>8s}")
+    for scale in SCALES:
+        cells = [table[(roll, scale)] for roll in ROLLS]
+        row = "".join(f"{max(cell[index] for cell in cells):>6d}" for index in INDICES)
+        print(f"{scale:>5.2f} {row}{max(cell['live'] for cell in cells):>7d}"
+              f"{max(cell['window'] for cell in cells):>8d}")
+    print()
+
+    print(f"{mesh} mesh: index ({SELECTED}) per roll")
+    print("roll  " + "".join(f"{scale:>6.2f}" for scale in SCALES))
     for roll in ROLLS:
-        for scale in SCALES:
-            table[(roll, scale)] = worst_sets(roll, scale)
+        print(f"{roll:>+5.1f} " + "".join(f"{table[(roll, scale)][SELECTED]:>6d}"
+                                          for scale in SCALES))
+    print()
+
+
+def main():
+    tables = {}
+    for mesh in MESHES:
+        tables[mesh] = {(roll, scale): worst_sets(roll, scale, mesh)
+                        for roll in ROLLS for scale in SCALES}
 
     print(f"Live tiles per set, {WAYS} ways, {SETS} sets per half, "
-          f"lead {LEAD_LINES} lines + {QUEUE_PIXELS} px")
-    print("cell = index (a) / (b) / (c)")
+          f"lead {LEAD_LINES} lines + {QUEUE_PIXELS} px, clamp mode")
+    print(f"half: live tiles in the fuller half of {HALF_SLOTS} slots")
+    print(f"window: tiles of one set under {LOOKUP_PIXELS} px runs, index ({SELECTED})")
     print()
-    print("roll " + "".join(f"{s:>12.2f}" for s in SCALES))
-    for roll in ROLLS:
-        cells = "".join("{:>6d}/{:>2d}/{:>2d}".format(*(table[(roll, s)][i] for i in "abc"))
-                        for s in SCALES)
-        print(f"{roll:>4.1f} {cells}")
-    print()
+    for mesh in MESHES:
+        report(mesh, tables[mesh])
 
-    def peak(key):
-        return max(cell[key] for cell in table.values())
-
-    print(f"live tiles per half         max {peak('live'):>3d} of {HALF_SLOTS} slots")
-    print(f"lookup window {LOOKUP_PIXELS} px, index (b) max {peak('window'):>3d} tiles of one set")
+    print(f"{'':<32s}{'worst set':>18s}{'poses over ' + str(WAYS) + ' ways':>22s}")
+    print(f"{'index':<32s}" + "".join(f"{mesh:>9s}" for mesh in MESHES) * 2)
     for index, (name, _) in INDICES.items():
-        verdict = "fits" if peak(index) <= WAYS else "exceeds"
-        print(f"index ({index}) {name:<28s} max {peak(index):>3d} live tiles per set, "
-              f"{verdict} {WAYS} ways")
-    return 1 if peak("b") > WAYS else 0
+        peaks = "".join(f"{max(cell[index] for cell in tables[mesh].values()):>9d}"
+                        for mesh in MESHES)
+        over = "".join(f"{sum(cell[index] > WAYS for cell in tables[mesh].values()):>9d}"
+                       for mesh in MESHES)
+        print(f"({index}) {name:<28s}{peaks}{over}")
+    print()
+
+    target = tables["identity"].values()
+    lens = tables["lens"].values()
+    peak = max(cell[SELECTED] for cell in target)
+    window = max(cell["window"] for table in tables.values() for cell in table.values())
+    print(f"lens mesh: up to {max(cell['live'] for cell in lens)} live tiles in a half "
+          f"of {HALF_SLOTS} slots, up to {max(cell[SELECTED] for cell in lens)} in a set "
+          f"(capacity limit, not checked)")
+    print(f"lookup window: up to {window} tiles of one set, bound {LOOKUP_BOUND}")
+    verdict = peak <= WAYS and window <= LOOKUP_BOUND
+    print(f"occupancy: {'PASS' if verdict else 'FAIL'}, index ({SELECTED}) "
+          f"{INDICES[SELECTED][0]} holds up to {peak} live tiles per set of {WAYS} ways "
+          f"with the identity mesh")
+    return 0 if verdict else 1
 
 
 if __name__ == "__main__":

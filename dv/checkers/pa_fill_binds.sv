@@ -67,7 +67,11 @@ bind pa_hdr_cache pa_hdr_cache_chk u_pa_hdr_cache_chk (
     .fill_mshr(fill_mshr),
     .mshr_active(mshr_active),
     .mshr_done(mshr_done),
-    .merge_target_ok(mshr_active[hit_mshr] && !mshr_done[hit_mshr] && mshr_line[hit_mshr] == hit_line)
+    .merge_target_ok(mshr_active[hit_mshr] && !mshr_done[hit_mshr] && mshr_line[hit_mshr] == hit_line),
+    .dbg_req(dbg.req_valid && dbg.req_ready),
+    .dbg_rsp(dbg.rsp_valid),
+    .dbg_pending(dbg_pending),
+    .stage1_go(lookup_go || do_wake)
 );
 
 bind pa_decomp pa_decomp_chk u_pa_decomp_chk (

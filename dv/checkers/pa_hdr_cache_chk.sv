@@ -25,7 +25,11 @@ module pa_hdr_cache_chk
     input logic [          $clog2(HDR_IDS)-1:0] fill_mshr,
     input logic [                  HDR_IDS-1:0] mshr_active,
     input logic [                  HDR_IDS-1:0] mshr_done,
-    input logic                                 merge_target_ok
+    input logic                                 merge_target_ok,
+    input logic                                 dbg_req,
+    input logic                                 dbg_rsp,
+    input logic                                 dbg_pending,
+    input logic                                 stage1_go
 );
 
   localparam int unsigned Entries = FILL_RING_ENTRIES;
@@ -87,5 +91,42 @@ module pa_hdr_cache_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       fill_valid |-> mshr_active[fill_mshr] && !mshr_done[fill_mshr])
   else $error("pa_hdr_cache: sector for idle MSHR %0d", fill_mshr);
+
+  // ==========================================================================
+  // Debug reads
+  // ==========================================================================
+  logic       dbg_open;
+  logic [1:0] dbg_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dbg_open <= 1'b0;
+      dbg_age  <= '0;
+    end else if (dbg_req) begin
+      dbg_open <= 1'b1;
+      dbg_age  <= '0;
+    end else if (dbg_rsp) begin
+      dbg_open <= 1'b0;
+    end else if (dbg_open && (dbg_age != '1)) begin
+      dbg_age <= dbg_age + 1'b1;
+    end
+  end
+
+  a_dbg_one_open :
+  assert property (@(posedge clk) disable iff (!rst_n) dbg_req |-> !dbg_open)
+  else $error("pa_hdr_cache: debug read taken while one is open");
+
+  a_dbg_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) dbg_rsp |-> dbg_open)
+  else $error("pa_hdr_cache: debug response without a request");
+
+  // The response comes at most three clocks after the request is taken
+  a_dbg_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) dbg_open && (dbg_age == 2'd2) |-> dbg_rsp)
+  else $error("pa_hdr_cache: debug read not answered within 3 clocks");
+
+  a_dbg_holds_stage1 :
+  assert property (@(posedge clk) disable iff (!rst_n) dbg_pending |-> !stage1_go)
+  else $error("pa_hdr_cache: header lookup went ahead of a waiting debug read");
 
 endmodule

@@ -1,6 +1,7 @@
 rtl/pa_pkg.sv
 rtl/pa_axi_if.sv
 rtl/pa_rd_if.sv
+rtl/pa_dbg_if.sv
 rtl/pa_fill_req_if.sv
 rtl/pa_fill_done_if.sv
 rtl/pa_pref_if.sv

@@ -127,6 +127,12 @@ module tb_axi_fill;
   pa_rd_if mesh_rd ();
   pa_rd_if layer_rd ();
   pa_rd_if debug_rd ();
+  pa_dbg_if hdr_dbg ();
+
+  // The header cache debug port is idle here
+  assign hdr_dbg.req_valid  = 1'b0;
+  assign hdr_dbg.req_target = DBG_HDR_CACHE;
+  assign hdr_dbg.req_addr   = '0;
 
   eye_cfg_t             cfg;
   logic     [IRQ_W-1:0] evt;
@@ -150,6 +156,7 @@ module tb_axi_fill;
       .mesh_rd       (mesh_rd.engine),
       .layer_rd      (layer_rd.engine),
       .debug_rd      (debug_rd.engine),
+      .hdr_dbg       (hdr_dbg),
       .evt           (evt),
       .cnt_tile_read (cnt_tile_read),
       .cnt_tile_beat (cnt_tile_beat),

@@ -24,13 +24,14 @@ module tb_cache;
   pa_pix_if pix ();
   pa_dbg_if dbg ();
 
-  eye_cfg_t cfg;
-  logic     cnt_lookup;
-  logic     cnt_miss;
-  logic     cnt_prefetch_fill;
-  logic     cnt_lookup_stall;
-  logic     cnt_ticket_wait;
-  logic     busy;
+  eye_cfg_t                 cfg;
+  logic     [CNT_INC_W-1:0] cnt_lookup;
+  logic     [CNT_INC_W-1:0] cnt_miss;
+  logic     [CNT_INC_W-1:0] cnt_prefetch_fill;
+  logic     [CNT_INC_W-1:0] cnt_pf_late;
+  logic                     cnt_lookup_stall;
+  logic                     cnt_ticket_wait;
+  logic                     busy;
 
   pa_cache u_dut (
       .clk              (clk),
@@ -46,6 +47,7 @@ module tb_cache;
       .cnt_lookup       (cnt_lookup),
       .cnt_miss         (cnt_miss),
       .cnt_prefetch_fill(cnt_prefetch_fill),
+      .cnt_pf_late      (cnt_pf_late),
       .cnt_lookup_stall (cnt_lookup_stall),
       .cnt_ticket_wait  (cnt_ticket_wait),
       .busy             (busy)
@@ -386,6 +388,16 @@ module tb_cache;
     return ty * 1024 + tx;
   endfunction
 
+  // Set index of the specification: ((tile column >> 1) + tile row) mod 64
+  function automatic int set_of(int tx, int ty);
+    return ((tx >> 1) + ty) % CACHE_SETS;
+  endfunction
+
+  // Column of the tile of half `half` in row `row` that falls in set `set`
+  function automatic int set_column(int set, int row, int half);
+    return 2 * (((set - row) % CACHE_SETS + CACHE_SETS) % CACHE_SETS) + half;
+  endfunction
+
   task automatic fill_reset();
     write_queue.delete();
     done_queue.delete();
@@ -412,8 +424,8 @@ module tb_cache;
         if (int'(r.slot[SLOT_W-1]) != int'(r.tx[0])) begin
           fail($sformatf("tile column %0d placed in half %0d", r.tx, r.slot[SLOT_W-1]));
         end
-        if (int'(r.slot[8:3]) != (int'(r.tx) >> 1) % 64) begin
-          fail($sformatf("tile column %0d placed in set %0d", r.tx, r.slot[8:3]));
+        if (int'(r.slot[8:3]) != set_of(r.tx, r.ty)) begin
+          fail($sformatf("tile (%0d, %0d) placed in set %0d", r.tx, r.ty, r.slot[8:3]));
         end
         expect_ticket++;
         fills_issued++;
@@ -472,6 +484,8 @@ module tb_cache;
   int        prefetches_taken;
   int        echo_tx;
   int        echo_ty;
+  int        echo_pf_tx;
+  int        echo_pf_ty;
 
   for (genvar h = 0; h < CACHE_HALVES; h++) begin : g_pref
     always @(posedge clk) begin
@@ -487,8 +501,8 @@ module tb_cache;
             && u_dut.dir_port.req_ready[h] && int'(u_dut.dir_port.req_tx[h]) == echo_tx
             && int'(u_dut.dir_port.req_ty[h]) == echo_ty) begin
           tile_pos_t t;
-          t.tx = echo_tx;
-          t.ty = echo_ty + 2;
+          t.tx = echo_pf_tx;
+          t.ty = echo_pf_ty;
           pref_queue[h].push_front(t);
           echo_tx = -1;
         end
@@ -518,6 +532,7 @@ module tb_cache;
   longint count_lookup;
   longint count_miss;
   longint count_prefetch_fill;
+  longint count_pf_late;
   longint count_lookup_stall;
   longint count_ticket_wait;
 
@@ -526,10 +541,42 @@ module tb_cache;
       count_lookup += longint'(cnt_lookup);
       count_miss += longint'(cnt_miss);
       count_prefetch_fill += longint'(cnt_prefetch_fill);
+      count_pf_late += longint'(cnt_pf_late);
       count_lookup_stall += longint'(cnt_lookup_stall);
       count_ticket_wait += longint'(cnt_ticket_wait);
     end
   end
+
+  // Demand requests taken by the directory, counted at its port
+  longint demand_requests;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int h = 0; h < CACHE_HALVES; h++) begin
+        demand_requests += longint'(u_dut.dir_port.req_valid[h] && u_dut.dir_port.req_ready[h]);
+      end
+    end
+  end
+
+  // LOOKUPS counts every demand request and MISSES plus PREFETCH_FILLS every
+  // fill, when no abort discarded a request
+  task automatic check_counts();
+    if (count_lookup != demand_requests) begin
+      fail($sformatf("LOOKUPS counted %0d, %0d demand requests", count_lookup, demand_requests));
+    end
+    if (count_miss + count_prefetch_fill != longint'(fills_issued)) begin
+      fail($sformatf(
+           "MISSES %0d plus PREFETCH_FILLS %0d, %0d fills",
+           count_miss,
+           count_prefetch_fill,
+           fills_issued
+           ));
+    end
+    if (count_pf_late > count_lookup - count_miss) begin
+      fail($sformatf(
+           "PF_LATE %0d above the %0d demand hits", count_pf_late, count_lookup - count_miss));
+    end
+  endtask
 
   // Event counts of the cases each test must reach
   longint ev_merge;
@@ -565,6 +612,8 @@ module tb_cache;
     count_lookup        = 0;
     count_miss          = 0;
     count_prefetch_fill = 0;
+    count_pf_late       = 0;
+    demand_requests     = 0;
     count_lookup_stall  = 0;
     count_ticket_wait   = 0;
     ev_merge            = 0;
@@ -573,6 +622,8 @@ module tb_cache;
     ev_fill_conflict    = 0;
     ev_drain            = 0;
     ev_split            = 0;
+    ev_dbg_discard      = 0;
+    ev_dbg_direct       = 0;
     fills_issued        = 0;
     fill_errors         = 0;
     prefetches_taken    = 0;
@@ -725,9 +776,10 @@ module tb_cache;
   task automatic report(string name);
     $display("%s: quads %0d in, %0d out, fills %0d (errors %0d), prefetches %0d", name, quads_in,
              quads_out, fills_issued, fill_errors, prefetches_taken);
-    $display("%s: counters lookup %0d miss %0d prefetch_fill %0d lookup_stall %0d ticket_wait %0d",
-             name, count_lookup, count_miss, count_prefetch_fill, count_lookup_stall,
-             count_ticket_wait);
+    $display(
+        "%s: counters lookup %0d miss %0d prefetch_fill %0d pf_late %0d lookup_stall %0d ticket_wait %0d",
+        name, count_lookup, count_miss, count_prefetch_fill, count_pf_late, count_lookup_stall,
+        count_ticket_wait);
     $display(
         "%s: events merge %0d set_replay %0d no_victim %0d drain %0d fill_conflict %0d split %0d",
         name, ev_merge, ev_replay_set, ev_no_victim, ev_drain, ev_fill_conflict, ev_split);

@@ -15,6 +15,7 @@ task automatic test_warp();
   queue_frame_region(32, 64, 0);
   wait_idle(200000);
   report("warp");
+  check_counts();
   expect_event("fill write meeting a sampler read", ev_fill_conflict);
   expect_event("error tile", fill_errors);
 
@@ -28,6 +29,7 @@ task automatic test_warp();
   queue_frame_region(32, 64, 0);
   wait_idle(200000);
   report("warp_border");
+  check_counts();
 endtask
 
 // ============================================================================
@@ -88,6 +90,7 @@ task automatic test_straddle();
   end
   wait_idle(200000);
   report("scatter");
+  check_counts();
   expect_event("split quad", ev_split);
 
   test_name = "scatter_clamp";
@@ -112,6 +115,32 @@ endtask
 // ============================================================================
 // Pinning and merging on pending tiles
 // ============================================================================
+// Demand requests for tiles whose prefetch fill the testbench has not yet
+// completed, counted at the directory port
+int  late_watch[int];
+int  late_expected;
+bit  late_pending[int];
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    if (fill_req.valid && fill_req.ready) begin
+      late_pending[tile_key(fill_req.data.tx, fill_req.data.ty)] = 1'b1;
+    end
+    if (fill_done.done_valid && slot_tile.exists(int'(fill_done.done_slot))) begin
+      late_pending[slot_tile[int'(fill_done.done_slot)]] = 1'b0;
+    end
+    for (int h = 0; h < CACHE_HALVES; h++) begin
+      if (u_dut.dir_port.req_valid[h] && u_dut.dir_port.req_ready[h]) begin
+        int key;
+        key = tile_key(int'(u_dut.dir_port.req_tx[h]), int'(u_dut.dir_port.req_ty[h]));
+        if (late_watch.exists(key) && late_pending.exists(key) && late_pending[key]) begin
+          late_expected++;
+        end
+      end
+    end
+  end
+end
+
 task automatic test_merge();
   int px[NUM_CH];
   int py[NUM_CH];
@@ -123,8 +152,12 @@ task automatic test_merge();
   start_frame();
 
   // Prefetched tiles still pending when demand reaches them
+  late_watch.delete();
+  late_pending.delete();
+  late_expected = 0;
   for (int k = 0; k < 4; k++) begin
     prefetch(10, 10 + k);
+    late_watch[tile_key(10, 10 + k)] = 1;
   end
   repeat (20) @(posedge clk);
   for (int k = 0; k < 40; k++) begin
@@ -134,6 +167,11 @@ task automatic test_merge();
   end
   wait_idle(20000);
   report("merge");
+  check_counts();
+  if (late_expected == 0 || count_pf_late != late_expected) begin
+    fail($sformatf("PF_LATE counted %0d, %0d demand requests met a pending prefetch",
+                   count_pf_late, late_expected));
+  end
   foreach (fetch_count[key]) begin
     if (fetch_count[key] != 1) begin
       fail($sformatf("pending tile %0d fetched %0d times", key, fetch_count[key]));
@@ -182,9 +220,56 @@ task automatic test_demand_prefetch();
   wait (pref_queue[0].size() == 0 && pref_queue[1].size() == 0);
   wait_idle(20000);
   report("demand_prefetch");
+  check_counts();
   expect_event("demand and prefetch merged in flight", ev_merge);
   expect_event("lookup replayed on a set in flight", ev_replay_set);
   expect_event("prefetch fill", count_prefetch_fill);
+endtask
+
+// ============================================================================
+// Prefetch limit before and after the first demand lookup
+// ============================================================================
+task automatic test_prefetch_cap();
+  int px[NUM_CH];
+  int py[NUM_CH];
+  int taken;
+
+  test_name = "prefetch_cap";
+  clear_counts();
+  set_source(2048, 2048, BORDER_CLAMP, 111, 0);
+  traffic(10, 20, 100, 1, 100, 100);
+  start_frame();
+
+  // Before any demand lookup up to 768 slots may be prefetched
+  for (int k = 0; k < 600; k++) begin
+    prefetch(k % 256, k / 256);
+  end
+  wait (pref_queue[0].size() == 0 && pref_queue[1].size() == 0);
+  wait_idle(20000);
+  if (prefetches_taken != 600 || fills_issued != 600) begin
+    fail($sformatf("%0d of 600 prefetches taken, %0d filled, before the first demand lookup",
+                   prefetches_taken, fills_issued));
+  end
+
+  // After it the limit is 384, so no prefetch is taken while 600 are unreferenced
+  px = '{8 * 200 + 2, 8 * 200 + 2, 8 * 200 + 2};
+  py = '{8 * 100 + 2, 8 * 100 + 2, 8 * 100 + 2};
+  quad_queue.push_back(point_quad(frame_number, 0, 0, px, py));
+  wait_idle(20000);
+  taken = prefetches_taken;
+  for (int k = 0; k < 40; k++) begin
+    prefetch(k % 256, 10 + k / 256);
+  end
+  repeat (500) @(posedge clk);
+  if (prefetches_taken != taken) begin
+    fail($sformatf("%0d prefetches taken above the limit after the first demand lookup",
+                   prefetches_taken - taken));
+  end
+  pref_queue[0].delete();
+  pref_queue[1].delete();
+  repeat (5) @(posedge clk);
+  report("prefetch_cap");
+  check_counts();
 endtask
 
 // ============================================================================
@@ -194,17 +279,22 @@ task automatic test_full_set();
   int px[NUM_CH];
   int py[NUM_CH];
   int held_key;
+  int held_tx;
 
   test_name = "full_set";
   clear_counts();
-  set_source(256, 512, BORDER_CLAMP, 51, 19);
+  set_source(1024, 512, BORDER_CLAMP, 51, 19);
   traffic(20, 80, 100, 1, 100, 0);
   start_frame();
 
-  // Every quad uses tile (4, 0) in red and a new row of column 4 in green
-  // and blue, so set 2 of half 0 overflows while (4, 0) stays in the table.
+  // Every quad uses the tile of row 0 in set 63 of half 0 in red and the
+  // tile of a new row of that set in green and blue, so the set overflows
+  // while the red tile stays in the table.
+  held_tx = set_column(63, 0, 0);
   for (int k = 0; k < 60; k++) begin
-    px = '{33, 34 + (k % 3), 35};
+    int tx;
+    tx = set_column(63, k + 1, 0);
+    px = '{8 * held_tx + 1, 8 * tx + 2 + (k % 3), 8 * tx + 3};
     py = '{2, 8 * (k + 1) + 2, 8 * (k + 1) + 3};
     quad_queue.push_back(point_quad(frame_number, k / 16, k % 16, px, py));
   end
@@ -217,26 +307,28 @@ task automatic test_full_set();
   report("full_set");
   expect_event("lookup found no victim", ev_no_victim);
   expect_event("table drained by a stalled lookup", ev_drain);
-  held_key = tile_key(4, 0);
+  check_counts();
+  held_key = tile_key(held_tx, 0);
   if (fetch_count[held_key] != 1) begin
     fail($sformatf("held tile fetched %0d times", fetch_count[held_key]));
   end
 
-  // Two columns of one set with a slow sampler and random stalls
+  // Tiles of one set over two column blocks with a slow sampler and random
+  // stalls
   test_name = "full_set_random";
   clear_counts();
   set_source(2048, 256, BORDER_CLAMP, 52, 9);
   traffic(5, 300, 80, 1, 100, 30);
   start_frame();
   for (int k = 0; k < 400; k++) begin
-    int col;
-    col = ($urandom % 2) ? 4 : 132;
-    px = '{
-        8 * col + int'($urandom % 8),
-        8 * col + int'($urandom % 8),
-        8 * (col + 128 * ($urandom % 2)) + 2
-    };
-    py = '{8 * int'($urandom % 30), 8 * int'($urandom % 30) + 3, 8 * int'($urandom % 30) + 1};
+    int row[NUM_CH];
+    for (int c = 0; c < NUM_CH; c++) begin
+      row[c] = int'($urandom % 30);
+      px[c]  = 8 * (set_column(2, row[c], 0) + 128 * int'($urandom % 2));
+      py[c]  = 8 * row[c];
+    end
+    px = '{px[0] + int'($urandom % 8), px[1] + int'($urandom % 8), px[2] + 2};
+    py = '{py[0], py[1] + 3, py[2] + 1};
     quad_queue.push_back(point_quad(frame_number, k / 16, k % 16, px, py));
   end
   wait_idle(300000);
@@ -307,6 +399,43 @@ task automatic check_debug_reads();
   end
 endtask
 
+// Directory entries of completed fills, read while the frame may be held
+longint ev_dbg_discard;
+longint ev_dbg_direct;
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    ev_dbg_discard += longint'(u_dut.u_dir.dbg_queued && u_dut.u_dir.discard);
+    ev_dbg_direct += longint'(|u_dut.u_dir.dbg_direct);
+  end
+end
+
+task automatic check_debug_reads_directory();
+  logic [AXI_DATA_W-1:0] data;
+  logic                  err;
+  int                    checked;
+  checked = 0;
+  foreach (slot_tile[slot]) begin
+    int tx;
+    int ty;
+    if (!slot_done[slot] || checked >= 40) begin
+      continue;
+    end
+    tx = slot_tile[slot] % 1024;
+    ty = slot_tile[slot] / 1024;
+    debug_read(DBG_DIRECTORY, slot, data, err);
+    if (err || data[1:0] != (tile_failed(tx, ty) ? 2'd3 : 2'd2) || int'(data[10:2]) != tx
+        || int'(data[19:11]) != ty) begin
+      fail($sformatf("directory slot %0d reads %h, expected tile (%0d, %0d)", slot, data[63:0],
+                     tx, ty));
+    end
+    checked++;
+  end
+  if (checked == 0) begin
+    fail("no slot to read back");
+  end
+endtask
+
 task automatic test_debug();
   test_name = "debug";
   clear_counts();
@@ -345,13 +474,31 @@ task automatic test_abort();
   traffic(20, 200, 80, 1, 100, 70);
   start_frame();
   queue_frame_region(32, 64, 0);
-  repeat (2500) @(posedge clk);
-  frame.abort <= 1'b1;
-  frame.run   <= 1'b0;
-  @(posedge clk);
-  quad_queue.delete();
-  @(posedge clk);
-  expect_queue.delete();
+  repeat (2400) @(posedge clk);
+  // Directory reads run back to back across the abort, so that one is
+  // queued when the abort discards the queues
+  fork
+    begin
+      logic [AXI_DATA_W-1:0] data;
+      logic                  err;
+      for (int k = 0; k < 60; k++) begin
+        debug_read(DBG_DIRECTORY, (k * 37) % 1024, data, err);
+        if (err) begin
+          fail("directory read refused around the abort");
+        end
+      end
+    end
+    begin
+      repeat (100) @(posedge clk);
+      @(posedge clk iff u_dut.u_dir.dbg_queued);
+      frame.abort <= 1'b1;
+      frame.run   <= 1'b0;
+      @(posedge clk);
+      quad_queue.delete();
+      @(posedge clk);
+      expect_queue.delete();
+    end
+  join
   repeat (30) @(posedge clk);
   if (pix.valid || quad.ready) begin
     fail("cache active during abort");
@@ -359,6 +506,10 @@ task automatic test_abort();
   wait (write_queue.size() == 0 && done_queue.size() == 0);
   repeat (10) @(posedge clk);
   expect_queue.delete();
+  // The directory stays readable while the abort is held
+  check_debug_reads_directory();
+  expect_event("directory read discarded by the abort", ev_dbg_discard);
+  expect_event("directory read served during the abort", ev_dbg_direct);
 
   // The next frame must come out exact
   test_name = "abort_next";
@@ -502,6 +653,10 @@ always @(posedge clk) begin
   end
 end
 
+// Set of half 0 that the counterexamples crowd, chosen so that its tiles in
+// rows 0 to 9 lie within the first 256 source columns
+localparam int CexSet = 12;
+
 // Quad sampling tile (tx, ty) of half 0 in all channels, or three tiles
 task automatic tile_quad(int line, int qx, int tx[NUM_CH], int ty[NUM_CH]);
   int px[NUM_CH];
@@ -530,49 +685,63 @@ task automatic cex_start(string name, int seed);
   start_frame();
 endtask
 
+// Tile of half 0 in row `row` of the set that the counterexamples use
+function automatic int cex_column(int row);
+  return set_column(CexSet, row, 0);
+endfunction
+
 task automatic cex_hit_on_replaced_way();
+  int tx;
   cex_start("cex_hit_on_replaced_way", 201);
-  tile_quad(0, 0, '{4, 4, 4}, '{0, 0, 0});
+  tx = cex_column(0);
+  tile_quad(0, 0, '{tx, tx, tx}, '{0, 0, 0});
   wait_idle(5000);
-  tile_quad(1, 0, '{4, 4, 4}, '{1, 1, 1});
+  tx = cex_column(1);
+  tile_quad(1, 0, '{tx, tx, tx}, '{1, 1, 1});
   wait_idle(5000);
   churn_table(2);
   wait_idle(20000);
   // Six ways pinned by records held at the sampler
   pix_ready_pct = 0;
   for (int k = 2; k < 8; k++) begin
-    tile_quad(3, k, '{4, 4, 4}, '{k, k, k});
+    tx = cex_column(k);
+    tile_quad(3, k, '{tx, tx, tx}, '{k, k, k});
   end
   repeat (400) @(posedge clk);
   // A replaces B, B replays and takes the remaining way
-  tile_quad(10, 0, '{4, 4, 4}, '{8, 0, 8});
+  tile_quad(10, 0, '{cex_column(8), cex_column(0), cex_column(8)}, '{8, 0, 8});
   repeat (400) @(posedge clk);
   pix_ready_pct = 100;
   wait_idle(20000);
   report(test_name);
   expect_event("hit on the way being replaced", ev_hit_replaced);
-  if (fetch_count[tile_key(4, 0)] != 2) begin
-    fail($sformatf("tile B fetched %0d times, expected 2", fetch_count[tile_key(4, 0)]));
+  if (fetch_count[tile_key(cex_column(0), 0)] != 2) begin
+    fail($sformatf("tile B fetched %0d times, expected 2", fetch_count[tile_key(cex_column(0), 0)]));
   end
 endtask
 
 task automatic cex_stale_directory_read();
+  int tx;
   cex_start("cex_stale_directory_read", 202);
   pix_ready_pct = 0;
   for (int k = 0; k < 7; k++) begin
-    tile_quad(0, k, '{4, 4, 4}, '{k, k, k});
+    tx = cex_column(k);
+    tile_quad(0, k, '{tx, tx, tx}, '{k, k, k});
   end
   repeat (400) @(posedge clk);
   // Prefetch B to the same set lands right behind demand A
-  echo_tx = 4;
-  echo_ty = 7;
-  tile_quad(1, 0, '{4, 4, 4}, '{7, 7, 7});
+  tx         = cex_column(7);
+  echo_pf_tx = cex_column(9);
+  echo_pf_ty = 9;
+  echo_ty    = 7;
+  echo_tx    = tx;
+  tile_quad(1, 0, '{tx, tx, tx}, '{7, 7, 7});
   repeat (400) @(posedge clk);
   pix_ready_pct = 100;
   wait_idle(20000);
   report(test_name);
   expect_event("prefetch replayed behind the allocation", ev_replay_set);
-  if (fetch_count.exists(tile_key(4, 9))) begin
+  if (fetch_count.exists(tile_key(cex_column(9), 9))) begin
     fail("prefetch B found a victim in a set of pinned and pending ways");
   end
 endtask
@@ -601,8 +770,10 @@ task automatic younger_run(int tiles, output bit stalled);
   int last_out;
   int quiet;
   for (int k = 0; k < tiles; k += 3) begin
-    tile_quad(0, k / 3, '{4, 4, 4}, '{k % tiles, (k + 1) % tiles, (k + 2) % tiles});
-    tile_quad(0, 8 + k / 3, '{4, 4, 4}, '{0, 1, 2});
+    int rows[NUM_CH];
+    rows = '{k % tiles, (k + 1) % tiles, (k + 2) % tiles};
+    tile_quad(0, k / 3, '{cex_column(rows[0]), cex_column(rows[1]), cex_column(rows[2])}, rows);
+    tile_quad(0, 8 + k / 3, '{cex_column(0), cex_column(1), cex_column(2)}, '{0, 1, 2});
   end
   stalled  = 1'b0;
   last_out = 0;
@@ -701,6 +872,7 @@ task automatic run_one(string name);
     "straddle": test_straddle();
     "merge": test_merge();
     "demand_prefetch": test_demand_prefetch();
+    "prefetch_cap": test_prefetch_cap();
     "full_set": test_full_set();
     "debug": test_debug();
     "abort": test_abort();
@@ -726,6 +898,7 @@ task automatic run_tests(string name);
         "merge",
         "warp",
         "demand_prefetch",
+        "prefetch_cap",
         "full_set",
         "debug",
         "abort",

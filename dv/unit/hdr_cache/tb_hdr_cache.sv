@@ -78,6 +78,7 @@ module tb_hdr_cache;
   pa_pref_if pref ();
   pa_rd_if hdr_rd ();
   pa_rd_if tile_rd ();
+  pa_dbg_if dbg ();
 
   pa_hdr_cache u_dut (
       .clk        (clk),
@@ -91,6 +92,7 @@ module tb_hdr_cache;
       .pref       (pref.hdr),
       .hdr_rd     (hdr_rd.client),
       .tile_rd    (tile_rd.client),
+      .dbg        (dbg.eye),
       .evt_hdr_err(evt_hdr_err)
   );
 
@@ -109,6 +111,8 @@ module tb_hdr_cache;
   } hreq_t;
 
   hreq_t       hreqs              [      $];
+  int          rsp_sector;
+  bit          requested          [Sectors];
   bit          hold_reads = 1'b0;
   bit          bad                [Sectors];
   int unsigned lat_max = 20;
@@ -133,6 +137,7 @@ module tb_hdr_cache;
           errors <= errors + 1;
         end
         hreqs.push_back(r);
+        requested[r.sector] = 1'b1;
         hdr_reads <= hdr_reads + 1;
       end
       if (!hold_reads && hreqs.size() != 0) begin
@@ -149,6 +154,7 @@ module tb_hdr_cache;
           hdr_rd.rsp_data  <= sector_data(hreqs[k].sector);
           hdr_rd.rsp_last  <= 1'b1;
           hdr_rd.rsp_err   <= bad[hreqs[k].sector];
+          rsp_sector       <= hreqs[k].sector;
           hreqs.delete(k);
         end
       end
@@ -319,11 +325,171 @@ module tb_hdr_cache;
   endfunction
 
   // ==========================================================================
+  // Debug reads
+  // ==========================================================================
+  // Expected contents come from the header function, the read model's error
+  // flags and the clock at which the cache took each sector read.
+  localparam int unsigned Lines = HDR_CACHE_SECTORS;
+  localparam int unsigned Sets = Lines / 4;
+
+  longint                  fill_edge              [Sectors];
+  int                      dbg_taken = 0;
+  int                      dbg_rsps = 0;
+  longint                  dbg_take_edge;
+  longint                  dbg_rsp_edge;
+  logic   [AXI_DATA_W-1:0] dbg_rsp_data;
+  int                      dbg_reads = 0;
+  bit                      dbg_outstanding = 1'b0;
+
+  initial begin
+    for (int k = 0; k < Sectors; k++) begin
+      fill_edge[k] = -1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && hdr_rd.rsp_valid) begin
+      fill_edge[rsp_sector] <= cycle;
+    end
+    if (dbg.req_valid && dbg.req_ready) begin
+      dbg_taken     <= dbg_taken + 1;
+      dbg_take_edge <= cycle;
+    end
+    if (dbg.rsp_valid) begin
+      if (!dbg_outstanding) begin
+        $error("tb_hdr_cache: debug response without a request");
+        errors <= errors + 1;
+      end
+      if (dbg.rsp_err) begin
+        $error("tb_hdr_cache: debug read of the header cache returned ERR");
+        errors <= errors + 1;
+      end
+      dbg_rsps     <= dbg_rsps + 1;
+      dbg_rsp_edge <= cycle;
+      dbg_rsp_data <= dbg.rsp_data;
+    end
+  end
+
+  task automatic debug_read(input int line, input bit status, output logic [AXI_DATA_W-1:0] data,
+                            output longint rsp_edge);
+    int     taken;
+    int     rsps;
+    longint start;
+    @(negedge clk);
+    taken           = dbg_taken;
+    rsps            = dbg_rsps;
+    dbg_outstanding = 1'b1;
+    dbg.req_valid   = 1'b1;
+    dbg.req_target  = DBG_HDR_CACHE;
+    dbg.req_addr    = DBG_ADDR_W'({status, 7'(line)});
+    start           = cycle;
+    do begin
+      @(negedge clk);
+      if (cycle - start > Watchdog) begin
+        $fatal(1, "tb_hdr_cache: debug read of line %0d never taken", line);
+      end
+    end while (dbg_taken == taken);
+    dbg.req_valid = 1'b0;
+    while (dbg_rsps == rsps) begin
+      @(negedge clk);
+      if (cycle - start > Watchdog) begin
+        $fatal(1, "tb_hdr_cache: debug read of line %0d never answered", line);
+      end
+    end
+    dbg_outstanding = 1'b0;
+    data            = dbg_rsp_data;
+    rsp_edge        = dbg_rsp_edge;
+    dbg_reads++;
+    // The read takes the sector RAM at most two clocks after it is taken
+    check(dbg_rsp_edge - dbg_take_edge <= 3, $sformatf(
+          "debug read of line %0d answered %0d clocks after it was taken",
+          line,
+          dbg_rsp_edge - dbg_take_edge
+          ));
+  endtask
+
+  typedef struct {
+    int state;
+    bit locked;
+    int sector;
+  } line_view_t;
+
+  // Status of one line, checked against the organization of the cache
+  task automatic read_status(input int line, output line_view_t view);
+    logic   [AXI_DATA_W-1:0] word;
+    longint                  edge_at;
+    int                      col;
+    int                      row;
+    debug_read(line, 1'b1, word, edge_at);
+    view.state  = int'(word[1:0]);
+    view.locked = word[2];
+    col         = int'(word[13:8]);
+    row         = int'(word[22:16]);
+    view.sector = row * SecCols + col;
+    check(word[7:3] == '0 && word[15:14] == '0 && word[AXI_DATA_W-1:23] == '0, $sformatf(
+          "line %0d status has reserved bits set: %h", line, word[63:0]));
+    if (view.state == 0) begin
+      check(col == 0 && row == 0 && !view.locked, $sformatf(
+            "invalid line %0d reports sector (%0d, %0d) locked %0b", line, col, row, view.locked));
+    end else begin
+      check(col % Sets == line / 4, $sformatf("line %0d holds sector column %0d", line, col));
+      check(col < SecCols && view.sector < Sectors && requested[view.sector], $sformatf(
+            "line %0d holds sector (%0d, %0d), which was never read", line, col, row));
+    end
+  endtask
+
+  // Every line of a quiet cache: status, data and one line per sector
+  task automatic check_all_lines(input string what, output int valid_lines);
+    int owner[int];
+    valid_lines = 0;
+    for (int line = 0; line < Lines; line++) begin
+      line_view_t                  view;
+      logic       [AXI_DATA_W-1:0] data;
+      longint                      edge_at;
+      read_status(line, view);
+      debug_read(line, 1'b0, data, edge_at);
+      if (view.state == 2) begin
+        valid_lines++;
+        check(!bad[view.sector] && data == sector_data(view.sector), $sformatf(
+              "%s: line %0d sector %0d data %h", what, line, view.sector, data[63:0]));
+      end else begin
+        check(data == '0, $sformatf(
+              "%s: line %0d in state %0d returned data", what, line, view.state));
+      end
+      if (view.state == 3) begin
+        check(bad[view.sector], $sformatf(
+              "%s: line %0d holds good sector %0d as bad", what, line, view.sector));
+      end
+      if (view.state != 0) begin
+        check(!owner.exists(view.sector), $sformatf(
+              "%s: sector %0d in lines %0d and %0d", what, view.sector, owner[view.sector], line));
+        owner[view.sector] = line;
+      end
+    end
+  endtask
+
+  // Line of set (column mod 32) that reports the sector, or -1
+  task automatic find_line(input int sector, output int found, output line_view_t view);
+    found = -1;
+    for (int way = 0; way < 4; way++) begin
+      line_view_t v;
+      int         line;
+      line = 4 * ((sector % SecCols) % Sets) + way;
+      read_status(line, v);
+      if (v.state != 0 && v.sector == sector) begin
+        found = line;
+        view  = v;
+      end
+    end
+  endtask
+
+  // ==========================================================================
   // Scenarios
   // ==========================================================================
   int reads_before;
   int events_before;
   int next_entry;
+  int valid_count;
 
   initial begin
     rst_n          = 1'b0;
@@ -331,6 +497,9 @@ module tb_hdr_cache;
     abort          = 1'b0;
     lk.lk_valid    = 1'b0;
     pref.hdr_valid = 1'b0;
+    dbg.req_valid  = 1'b0;
+    dbg.req_target = DBG_HDR_CACHE;
+    dbg.req_addr   = '0;
     for (int e = 0; e < Entries; e++) begin
       ent_busy[e] = 1'b0;
       ent_seq[e]  = 0;
@@ -338,6 +507,10 @@ module tb_hdr_cache;
     repeat (10) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
+
+    // Every line reads empty after reset
+    check_all_lines("after reset", valid_count);
+    check(valid_count == 0, "valid line after reset");
 
     // Merged misses: six fills on one sector while its read is held
     hold_reads   = 1'b1;
@@ -348,10 +521,32 @@ module tb_hdr_cache;
     repeat (30) @(posedge clk);
     check(hdr_reads == reads_before + 1, "merged misses did not share one read");
     check(results == 0, "result before the sector arrived");
+    begin
+      int                          line;
+      line_view_t                  view;
+      logic       [AXI_DATA_W-1:0] data;
+      longint                      edge_at;
+      find_line(sector_of(8, 4), line, view);
+      check(line >= 0 && view.state == 1 && view.locked, $sformatf(
+            "pending sector: line %0d state %0d locked %0b", line, view.state, view.locked));
+      if (line >= 0) begin
+        debug_read(line, 1'b0, data, edge_at);
+        check(data == '0, "pending line returned data");
+      end
+    end
     hold_reads = 1'b0;
     for (int e = 0; e < 6; e++) begin
       retire(e);
     end
+    begin
+      int         line;
+      line_view_t view;
+      find_line(sector_of(8, 4), line, view);
+      check(line >= 0 && view.state == 2 && !view.locked, $sformatf(
+            "filled sector: line %0d state %0d locked %0b", line, view.state, view.locked));
+    end
+    check_all_lines("after merged misses", valid_count);
+    check(valid_count == 1, $sformatf("%0d valid lines after one sector read", valid_count));
     $display("tb_hdr_cache: merged misses: 6 fills, %0d header read", hdr_reads - reads_before);
 
     // Hit under miss: a held miss on another sector does not block a hit
@@ -385,6 +580,14 @@ module tb_hdr_cache;
     check(ent_err[13], "hit on a bad sector did not fail");
     check(hdr_reads == reads_before + 1, "bad sector read more than once");
     check(hdr_err_events == events_before + 1, "bad sector raised other than one event");
+    begin
+      int         line;
+      line_view_t view;
+      find_line(sector_of(16, 8), line, view);
+      check(line >= 0 && view.state == 3, $sformatf(
+            "bad sector: line %0d state %0d", line, view.state));
+    end
+    check_all_lines("after the bad sector", valid_count);
     $display("tb_hdr_cache: error sector: 6 failed fills, %0d header read, %0d event",
              hdr_reads - reads_before, hdr_err_events - events_before);
 
@@ -409,12 +612,91 @@ module tb_hdr_cache;
     retire(19);
     check(hdr_reads == reads_before, "prefetched sector was read again");
 
+    // A debug read meeting the fill of its line: the result holds the
+    // sector exactly when the cache took the read response at least two
+    // clocks before the debug response.
+    begin
+      int seen_before;
+      int seen_after;
+      seen_before = 0;
+      seen_after  = 0;
+      for (int k = 0; k < 8; k++) begin
+        int                          sector;
+        int                          line;
+        line_view_t                  view;
+        logic       [AXI_DATA_W-1:0] data;
+        longint                      edge_at;
+        sector     = sector_of(8 * k, 40);
+        hold_reads = 1'b1;
+        prefetch(8 * k, 40);
+        repeat (10) @(posedge clk);
+        find_line(sector, line, view);
+        check(line >= 0 && view.state == 1, $sformatf("race %0d: sector not pending", k));
+        fork
+          begin
+            repeat (k) @(posedge clk);
+            hold_reads = 1'b0;
+          end
+          debug_read(line, 1'b0, data, edge_at);
+        join
+        if (fill_edge[sector] >= 0 && fill_edge[sector] <= edge_at - 2) begin
+          seen_after++;
+          check(data == sector_data(sector), $sformatf(
+                "race %0d: fill at %0d, response at %0d, data %h",
+                k,
+                fill_edge[sector],
+                edge_at,
+                data[63:0]
+                ));
+        end else begin
+          seen_before++;
+          check(data == '0, $sformatf(
+                "race %0d: fill at %0d, response at %0d, data %h",
+                k,
+                fill_edge[sector],
+                edge_at,
+                data[63:0]
+                ));
+        end
+        repeat (30) @(posedge clk);
+      end
+      check(seen_before > 0 && seen_after > 0, $sformatf(
+            "race sweep saw %0d reads before and %0d after the fill", seen_before, seen_after));
+      $display("tb_hdr_cache: debug read against fill: %0d before, %0d after", seen_before,
+               seen_after);
+    end
+
     // Random lookups and prefetches over a few bad sectors
     for (int s = 0; s < Sectors; s++) begin
       bad[s] = ($urandom_range(0, 15) == 0);
     end
     lat_max    = 200;
     next_entry = 20;
+    fork
+      begin : random_debug
+        forever begin
+          int                      line;
+          int                      col;
+          logic   [AXI_DATA_W-1:0] data;
+          longint                  edge_at;
+          repeat ($urandom_range(0, 30)) @(posedge clk);
+          line = int'($urandom_range(0, Lines - 1));
+          debug_read(line, 1'b0, data, edge_at);
+          if (data != '0) begin
+            bit matched;
+            matched = 1'b0;
+            for (int row = 0; row < Rows / HDR_BLOCK_ROWS; row++) begin
+              for (col = line / 4; col < SecCols; col += Sets) begin
+                if (data == sector_data(row * SecCols + col)) begin
+                  matched = 1'b1;
+                end
+              end
+            end
+            check(matched, $sformatf("line %0d under traffic returned %h", line, data[63:0]));
+          end
+        end
+      end
+    join_none
     for (int n = 0; n < 3000; n++) begin
       int e;
       e = next_entry;
@@ -434,8 +716,26 @@ module tb_hdr_cache;
         retire(e);
       end
     end
+    wait (!dbg_outstanding);
+    disable random_debug;
     $display("tb_hdr_cache: random: %0d results, %0d tile requests, %0d header reads", results,
              tile_reqs, hdr_reads);
+    repeat (10) @(posedge clk);
+    while (hreqs.size() != 0) begin
+      @(posedge clk);
+    end
+    repeat (10) @(posedge clk);
+    check_all_lines("after random traffic", valid_count);
+    check(valid_count > 0, "no valid line after random traffic");
+
+    // The flush empties every line
+    @(negedge clk);
+    flush = 1'b1;
+    @(negedge clk);
+    flush = 1'b0;
+    check_all_lines("after flush", valid_count);
+    check(valid_count == 0, "valid line after flush");
+    $display("tb_hdr_cache: %0d debug reads", dbg_reads);
 
     repeat (20) @(posedge clk);
     if (errors == 0) begin

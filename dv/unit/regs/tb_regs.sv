@@ -24,6 +24,7 @@ module tb_regs;
   localparam logic [15:0] RegLatchLead = 16'h0020;
 
   localparam logic [15:0] EyeCommit = 16'h000;
+  localparam logic [15:0] EyePrefetch = 16'h004;
   localparam logic [15:0] EyeEbBaseLo = 16'h010;
   localparam logic [15:0] EyeEbBaseHi = 16'h014;
   localparam logic [15:0] EyeSrcSize = 16'h020;
@@ -76,18 +77,18 @@ module tb_regs;
   pa_dbg_if dbg0 ();
   pa_dbg_if dbg1 ();
 
-  logic                         disp_en;
-  disp_cfg_t                    disp_cfg;
-  logic                         frame_start;
-  logic      [ FRAME_NUM_W-1:0] frame_num;
-  logic                         slice_latch;
-  logic      [     SLICE_W-1:0] latch_slice;
-  logic                         disp_running;
-  logic                         disp_in_reset;
-  logic      [    NUM_EYES-1:0] eye_in_frame;
-  logic      [    NUM_EYES-1:0] irq;
-  logic      [NUM_COUNTERS-1:0] inc0;
-  logic      [NUM_COUNTERS-1:0] inc1;
+  logic                                        disp_en;
+  disp_cfg_t                                   disp_cfg;
+  logic                                        frame_start;
+  logic      [ FRAME_NUM_W-1:0]                frame_num;
+  logic                                        slice_latch;
+  logic      [     SLICE_W-1:0]                latch_slice;
+  logic                                        disp_running;
+  logic                                        disp_in_reset;
+  logic      [    NUM_EYES-1:0]                eye_in_frame;
+  logic      [    NUM_EYES-1:0]                irq;
+  logic      [NUM_COUNTERS-1:0][CNT_INC_W-1:0] inc0;
+  logic      [NUM_COUNTERS-1:0][CNT_INC_W-1:0] inc1;
 
   pa_regs u_dut (
       .clk          (clk),
@@ -112,8 +113,7 @@ module tb_regs;
   );
 
   pa_counters #(
-      .PRESENT  (NUM_COUNTERS'(32'h000F_FFFF)),
-      .QUAD_STEP(NUM_COUNTERS'(32'h0000_0008))
+      .PRESENT(NUM_COUNTERS'((64'(1) << CNT_LISTED) - 1))
   ) u_counters0 (
       .clk  (clk),
       .rst_n(rst_n),
@@ -122,8 +122,7 @@ module tb_regs;
   );
 
   pa_counters #(
-      .PRESENT  (NUM_COUNTERS'(32'h000F_FFFF)),
-      .QUAD_STEP(NUM_COUNTERS'(32'h0000_0008))
+      .PRESENT(NUM_COUNTERS'((64'(1) << CNT_LISTED) - 1))
   ) u_counters1 (
       .clk  (clk),
       .rst_n(rst_n),
@@ -250,6 +249,7 @@ module tb_regs;
 
   task automatic check_reset_values();
     reset_entry_t table_of_values[$];
+    eye_cfg_t     expected_cfg;
     table_of_values = '{
         '{RegId, 32'h5041_4C53},
         '{RegVersion, 32'h0001_0000},
@@ -268,6 +268,7 @@ module tb_regs;
           table_of_values.push_back('{eye_reg(e, a), 32'h0});
         end
       end
+      table_of_values.push_back('{eye_reg(e, EyePrefetch), 32'h4});
       for (int k = 0; k < 9; k++) begin
         table_of_values.push_back('{eye_reg(e, EyePoseA + 16'(4 * k)),
                                   (k % 4 == 0) ? 32'h0001_0000 : 32'h0});
@@ -293,7 +294,10 @@ module tb_regs;
     foreach (table_of_values[i]) begin
       expect_reg(table_of_values[i].addr, table_of_values[i].value, "reset value");
     end
-    check(cfg0.cfg == '0 && cfg1.cfg == '0, "active sets not zero after reset");
+    expected_cfg         = '0;
+    expected_cfg.pf_lead = PF_LEAD_W'(4);
+    check(cfg0.cfg == expected_cfg && cfg1.cfg == expected_cfg,
+          "active sets not at their reset values");
     check(cfg0.pose[0].tag == '0 && cfg0.pose_valid == '0, "latched table not clear after reset");
     check(irq == '0, "interrupts high after reset");
   endtask
@@ -310,7 +314,7 @@ module tb_regs;
         16'h0024,
         16'h0100,
         16'h0FFC,
-        16'h1004,
+        16'h1008,
         16'h100C,
         16'h1058,
         16'h105C,
@@ -323,7 +327,7 @@ module tb_regs;
         16'h150C,
         16'h151C,
         16'h1540,
-        16'h2004,
+        16'h2008,
         16'h3000,
         16'h8000,
         16'hF010
@@ -332,6 +336,7 @@ module tb_regs;
         16'h0000,
         16'h0020,
         16'h1000,
+        16'h1004,
         16'h1054,
         16'h1060,
         16'h1094,
@@ -573,7 +578,12 @@ module tb_regs;
   task automatic check_counters();
     wr(eye_reg(0, EyeCntClear), 32'h1);
     for (int n = 0; n < 5; n++) begin
-      inc0 <= NUM_COUNTERS'(32'h0008_0009);
+      inc0                       <= '0;
+      inc0[CNT_FRAMES]           <= CNT_INC_W'(1);
+      inc0[CNT_UNDERFLOW_PIXELS] <= CNT_INC_W'(QUAD_PIX);
+      inc0[CNT_LOOKUPS]          <= CNT_INC_W'(2);
+      inc0[CNT_QUADS_OUT]        <= CNT_INC_W'(1);
+      inc0[CNT_LISTED]           <= CNT_INC_W'(3);
       @(posedge clk);
       inc0 <= '0;
       @(posedge clk);
@@ -581,15 +591,16 @@ module tb_regs;
     repeat (2) @(posedge clk);
     expect_reg(eye_reg(0, EyeCounter0), 32'd5, "FRAMES counter");
     expect_reg(eye_reg(0, EyeCounter0 + 16'd12), 32'd20, "UNDERFLOW_PIXELS counter");
+    expect_reg(eye_reg(0, EyeCounter0 + 16'd56), 32'd10, "LOOKUPS counter, two per clock");
     expect_reg(eye_reg(0, EyeCounter0 + 16'd76), 32'd5, "QUADS_OUT counter");
-    expect_reg(eye_reg(0, EyeCounter0 + 16'd80), 32'd0, "unlisted counter");
+    expect_reg(eye_reg(0, EyeCounter0 + 16'd92), 32'd0, "unlisted counter");
     expect_reg(eye_reg(1, EyeCounter0), 32'd0, "eye 1 counter");
 
     // Clear in the same clock as an increment leaves zero
     fork
       begin
         @(posedge clk);
-        inc0 <= NUM_COUNTERS'(32'h0000_0001);
+        inc0[CNT_FRAMES] <= CNT_INC_W'(1);
         @(posedge clk);
         inc0 <= '0;
       end
