@@ -20,34 +20,6 @@ module pa_eye
 );
 
   // ==========================================================================
-  // Counter indices
-  // ==========================================================================
-  localparam int unsigned CntFrames = 0;
-  localparam int unsigned CntAborts = 1;
-  localparam int unsigned CntUnderflows = 2;
-  localparam int unsigned CntUnderflowPixels = 3;
-  localparam int unsigned CntTileErrors = 4;
-  localparam int unsigned CntHdrErrors = 5;
-  localparam int unsigned CntMeshErrors = 6;
-  localparam int unsigned CntLayerErrors = 7;
-  localparam int unsigned CntPoseOverruns = 8;
-  localparam int unsigned CntTileReads = 9;
-  localparam int unsigned CntTileBeats = 10;
-  localparam int unsigned CntHdrReads = 11;
-  localparam int unsigned CntMeshBeats = 12;
-  localparam int unsigned CntLayerBeats = 13;
-  localparam int unsigned CntLookups = 14;
-  localparam int unsigned CntMisses = 15;
-  localparam int unsigned CntPrefetchFills = 16;
-  localparam int unsigned CntLookupStalls = 17;
-  localparam int unsigned CntTicketWaits = 18;
-  localparam int unsigned CntQuadsOut = 19;
-  localparam int unsigned CntListed = 20;
-
-  localparam logic [NUM_COUNTERS-1:0] CntPresent = NUM_COUNTERS'((64'(1) << CntListed) - 1);
-  localparam logic [NUM_COUNTERS-1:0] CntQuadStep = NUM_COUNTERS'(64'(1) << CntUnderflowPixels);
-
-  // ==========================================================================
   // Unit interfaces
   // ==========================================================================
   pa_frame_if eye_frame ();
@@ -63,6 +35,7 @@ module pa_eye
   pa_layer_if layers ();
   pa_out_if out ();
   pa_dbg_if cache_dbg ();
+  pa_dbg_if hdr_dbg ();
 
   // ==========================================================================
   // Frame control
@@ -118,6 +91,7 @@ module pa_eye
       .mesh_rd       (mesh_rd),
       .layer_rd      (layer_rd),
       .debug_rd      (debug_rd),
+      .hdr_dbg       (hdr_dbg),
       .evt           (fill_evt),
       .cnt_tile_read (cnt_tile_read),
       .cnt_tile_beat (cnt_tile_beat),
@@ -146,11 +120,6 @@ module pa_eye
       .cnt_mesh_beat(mesh_beat)
   );
 
-  // The scan-ahead generator is not built yet, so its mesh port is idle
-  assign mesh.scan_rd_en  = 1'b0;
-  assign mesh.scan_rd_row = '0;
-  assign mesh.scan_rd_col = '0;
-
   pa_coord_gen u_coord_gen (
       .clk     (clk_core),
       .rst_n   (rst_core_n),
@@ -162,29 +131,39 @@ module pa_eye
       .quad_out(quad)
   );
 
-  // ==========================================================================
-  // Tile cache and sampler
-  // ==========================================================================
-  // The scan-ahead prefetcher is not built yet, so nothing is prefetched.
-  assign pref.tile_valid = '0;
-  assign pref.tile_tx    = '0;
-  assign pref.tile_ty    = '0;
-  assign pref.hdr_valid  = 1'b0;
-  assign pref.hdr_tx     = '0;
-  assign pref.hdr_ty     = '0;
-
   logic [CNT_INC_W-1:0] cnt_pf_lookup;
   logic [CNT_INC_W-1:0] cnt_pf_duplicate;
 
-  assign cnt_pf_lookup    = '0;
-  assign cnt_pf_duplicate = '0;
+  pa_scan_ahead u_scan_ahead (
+      .clk             (clk_core),
+      .rst_n           (rst_core_n),
+      .frame           (eye_frame),
+      .slices_latched  (eye_frame.slices_latched),
+      .cfg             (cfg.cfg),
+      .disp            (cfg.disp),
+      .slice_latch     (cfg.slice_latch),
+      .latch_slice     (cfg.latch_slice),
+      .pose            (cfg.pose),
+      .pose_committed  (cfg.pose_committed),
+      .pose_commit     (cfg.pose_commit),
+      .mesh            (mesh),
+      .mesh_release    (mesh.coord_release),
+      .demand          (quad),
+      .pref            (pref),
+      .cnt_pf_lookup   (cnt_pf_lookup),
+      .cnt_pf_duplicate(cnt_pf_duplicate)
+  );
 
-  logic cnt_lookup;
-  logic cnt_miss;
-  logic cnt_prefetch_fill;
-  logic cnt_lookup_stall;
-  logic cnt_ticket_wait;
-  logic cache_busy;
+  // ==========================================================================
+  // Tile cache and sampler
+  // ==========================================================================
+  logic [CNT_INC_W-1:0] cnt_lookup;
+  logic [CNT_INC_W-1:0] cnt_miss;
+  logic [CNT_INC_W-1:0] cnt_prefetch_fill;
+  logic [CNT_INC_W-1:0] cnt_pf_late;
+  logic                 cnt_lookup_stall;
+  logic                 cnt_ticket_wait;
+  logic                 cache_busy;
 
   pa_cache u_cache (
       .clk              (clk_core),
@@ -200,6 +179,7 @@ module pa_eye
       .cnt_lookup       (cnt_lookup),
       .cnt_miss         (cnt_miss),
       .cnt_prefetch_fill(cnt_prefetch_fill),
+      .cnt_pf_late      (cnt_pf_late),
       .cnt_lookup_stall (cnt_lookup_stall),
       .cnt_ticket_wait  (cnt_ticket_wait),
       .busy             (cache_busy)
@@ -208,16 +188,18 @@ module pa_eye
   // ==========================================================================
   // Compositor
   // ==========================================================================
-  // Layer fetch is not built yet. No layer delivers quads and the layer
-  // read client stays idle.
-  assign layers.valid = '0;
-  assign layers.data = '0;
-  assign layers.err = '0;
+  logic layer_err_evt;
 
-  assign layer_rd.req_valid = 1'b0;
-  assign layer_rd.req_addr = '0;
-  assign layer_rd.req_len = '0;
-  assign layer_rd.req_tag = '0;
+  pa_layer_fetch u_layer_fetch (
+      .clk    (clk_core),
+      .rst_n  (rst_core_n),
+      .frame  (eye_frame),
+      .cfg    (cfg.cfg),
+      .disp   (cfg.disp),
+      .rd     (layer_rd),
+      .layers (layers),
+      .err_evt(layer_err_evt)
+  );
 
   logic cnt_quad_out;
 
@@ -262,43 +244,49 @@ module pa_eye
       .rst_n(rst_core_n),
       .regs (dbg),
       .mem  (debug_rd),
-      .cache(cache_dbg)
+      .cache(cache_dbg),
+      .hdr  (hdr_dbg)
   );
 
   // ==========================================================================
   // Events and counters
   // ==========================================================================
-  logic [NUM_COUNTERS-1:0] cnt_inc;
+  localparam logic [NUM_COUNTERS-1:0] CntPresent = NUM_COUNTERS'((64'(1) << CNT_LISTED) - 1);
 
-  assign cfg.evt = fill_evt | ctrl_evt | (IRQ_W'(mesh_err_evt) << IRQ_MESH_ERR);
+  logic [NUM_COUNTERS-1:0][CNT_INC_W-1:0] cnt_inc;
+
+  assign cfg.evt = fill_evt | ctrl_evt | (IRQ_W'(mesh_err_evt) << IRQ_MESH_ERR)
+      | (IRQ_W'(layer_err_evt) << IRQ_LAYER_ERR);
 
   always_comb begin
-    cnt_inc                     = '0;
-    cnt_inc[CntFrames]          = cnt_frame;
-    cnt_inc[CntAborts]          = cnt_abort;
-    cnt_inc[CntUnderflows]      = underflow;
-    cnt_inc[CntUnderflowPixels] = cnt_substituted;
-    cnt_inc[CntTileErrors]      = cnt_tile_error;
-    cnt_inc[CntHdrErrors]       = cnt_hdr_error;
-    cnt_inc[CntMeshErrors]      = mesh_err_evt;
-    cnt_inc[CntLayerErrors]     = 1'b0;
-    cnt_inc[CntPoseOverruns]    = cnt_pose_overrun;
-    cnt_inc[CntTileReads]       = cnt_tile_read;
-    cnt_inc[CntTileBeats]       = cnt_tile_beat;
-    cnt_inc[CntHdrReads]        = cnt_hdr_read;
-    cnt_inc[CntMeshBeats]       = cnt_mesh_beat;
-    cnt_inc[CntLayerBeats]      = cnt_layer_beat;
-    cnt_inc[CntLookups]         = cnt_lookup;
-    cnt_inc[CntMisses]          = cnt_miss;
-    cnt_inc[CntPrefetchFills]   = cnt_prefetch_fill;
-    cnt_inc[CntLookupStalls]    = cnt_lookup_stall;
-    cnt_inc[CntTicketWaits]     = cnt_ticket_wait;
-    cnt_inc[CntQuadsOut]        = cnt_quad_out;
+    cnt_inc                       = '0;
+    cnt_inc[CNT_FRAMES]           = CNT_INC_W'(cnt_frame);
+    cnt_inc[CNT_ABORTS]           = CNT_INC_W'(cnt_abort);
+    cnt_inc[CNT_UNDERFLOWS]       = CNT_INC_W'(underflow);
+    cnt_inc[CNT_UNDERFLOW_PIXELS] = cnt_substituted ? CNT_INC_W'(QUAD_PIX) : '0;
+    cnt_inc[CNT_TILE_ERRORS]      = CNT_INC_W'(cnt_tile_error);
+    cnt_inc[CNT_HDR_ERRORS]       = CNT_INC_W'(cnt_hdr_error);
+    cnt_inc[CNT_MESH_ERRORS]      = CNT_INC_W'(mesh_err_evt);
+    cnt_inc[CNT_LAYER_ERRORS]     = CNT_INC_W'(layer_err_evt);
+    cnt_inc[CNT_POSE_OVERRUNS]    = CNT_INC_W'(cnt_pose_overrun);
+    cnt_inc[CNT_TILE_READS]       = CNT_INC_W'(cnt_tile_read);
+    cnt_inc[CNT_TILE_BEATS]       = CNT_INC_W'(cnt_tile_beat);
+    cnt_inc[CNT_HDR_READS]        = CNT_INC_W'(cnt_hdr_read);
+    cnt_inc[CNT_MESH_BEATS]       = CNT_INC_W'(cnt_mesh_beat);
+    cnt_inc[CNT_LAYER_BEATS]      = CNT_INC_W'(cnt_layer_beat);
+    cnt_inc[CNT_LOOKUPS]          = cnt_lookup;
+    cnt_inc[CNT_MISSES]           = cnt_miss;
+    cnt_inc[CNT_PREFETCH_FILLS]   = cnt_prefetch_fill;
+    cnt_inc[CNT_LOOKUP_STALLS]    = CNT_INC_W'(cnt_lookup_stall);
+    cnt_inc[CNT_TICKET_WAITS]     = CNT_INC_W'(cnt_ticket_wait);
+    cnt_inc[CNT_QUADS_OUT]        = CNT_INC_W'(cnt_quad_out);
+    cnt_inc[CNT_PF_LOOKUPS]       = cnt_pf_lookup;
+    cnt_inc[CNT_PF_DUPLICATES]    = cnt_pf_duplicate;
+    cnt_inc[CNT_PF_LATE]          = cnt_pf_late;
   end
 
   pa_counters #(
-      .PRESENT  (CntPresent),
-      .QUAD_STEP(CntQuadStep)
+      .PRESENT(CntPresent)
   ) u_counters (
       .clk  (clk_core),
       .rst_n(rst_core_n),
@@ -310,32 +298,15 @@ module pa_eye
   // Pose tags and validity are for software, because the generator is
   // gated by slices_latched. The cache busy flag is not needed for
   // sequencing. The mesh beat count comes from the fill path. Error
-  // pixels and completed ticket numbers are not counted. The rest
-  // belong to the scan-ahead generator and layer fetch, which are not
-  // built yet.
+  // pixels and completed ticket numbers are not counted.
   logic unused_status;
   assign unused_status = ^{
     cfg.pose_slice,
     cfg.pose_valid,
-    cfg.pose_committed,
-    cfg.pose_commit,
-    cnt_pf_lookup,
-    cnt_pf_duplicate,
     cache_busy,
     mesh_beat,
     pix.data.err,
-    fill_done.done_ticket,
-    mesh.scan_rd_top,
-    mesh.scan_rd_bottom,
-    pref.tile_ready,
-    pref.hdr_ready,
-    layers.ready,
-    layer_rd.req_ready,
-    layer_rd.rsp_valid,
-    layer_rd.rsp_tag,
-    layer_rd.rsp_data,
-    layer_rd.rsp_last,
-    layer_rd.rsp_err
+    fill_done.done_ticket
   };
   // verilator lint_on UNUSEDSIGNAL
 

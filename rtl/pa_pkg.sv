@@ -220,11 +220,14 @@ package pa_pkg;
   // Scan-ahead prefetch
   // ==========================================================================
   // Lead in output lines (PREFETCH register), and the cap on slots that
-  // were filled by prefetch and not yet referenced by demand
+  // were filled by prefetch and not yet referenced by demand. The cap is
+  // larger until the frame's first demand lookup, because nothing is live
+  // then and the first lines need more than one tile row.
   localparam int unsigned PF_LEAD_W       = 4;
   localparam int unsigned PF_LEAD_DEFAULT = 4;
   localparam int unsigned PF_MIN_LEAD_PIX = 2048;
   localparam int unsigned PF_CAP          = 384;
+  localparam int unsigned PF_CAP_START    = 768;
 
   // ==========================================================================
   // Dither and layers

@@ -9,23 +9,23 @@
 module pa_scan_ahead
   import pa_pkg::*;
 (
-    input  logic                               clk,
-    input  logic                               rst_n,
-           pa_frame_if.unit                    frame,
-    input  logic             [    SLICE_W-1:0] slices_latched,
-    input  eye_cfg_t                           cfg,
-    input  disp_cfg_t                          disp,
-    input  logic                               slice_latch,
-    input  logic             [    SLICE_W-1:0] latch_slice,
-    input  pose_t            [            1:0] pose,
-    input  pose_t                              pose_committed,
-    input  logic                               pose_commit,
-           pa_mesh_if.scan                     mesh,
-    input  logic             [ MESH_IDX_W-1:0] mesh_release,
-           pa_quad_if.mon                      demand,
-           pa_pref_if.gen                      pref,
-    output logic             [  CNT_INC_W-1:0] cnt_pf_lookup,
-    output logic             [  CNT_INC_W-1:0] cnt_pf_duplicate
+    input  logic                             clk,
+    input  logic                             rst_n,
+           pa_frame_if.unit                  frame,
+    input  logic            [   SLICE_W-1:0] slices_latched,
+    input  eye_cfg_t                         cfg,
+    input  disp_cfg_t                        disp,
+    input  logic                             slice_latch,
+    input  logic            [   SLICE_W-1:0] latch_slice,
+    input  pose_t           [           1:0] pose,
+    input  pose_t                            pose_committed,
+    input  logic                             pose_commit,
+           pa_mesh_if.scan                   mesh,
+    input  logic            [MESH_IDX_W-1:0] mesh_release,
+           pa_quad_if.mon                    demand,
+           pa_pref_if.gen                    pref,
+    output logic            [ CNT_INC_W-1:0] cnt_pf_lookup,
+    output logic            [ CNT_INC_W-1:0] cnt_pf_duplicate
 );
   // verilator lint_on UNUSEDSIGNAL
 
@@ -106,19 +106,19 @@ module pa_scan_ahead
   // ==========================================================================
   // Walk position
   // ==========================================================================
-  logic [   OUT_Y_W-1:0] walk_y;
-  logic [    ProbeW-1:0] walk_k;
-  logic [     PosXW-1:0] walk_x;
-  logic [    LineW-1:0]  lead_line;
-  logic                  lead_ok;
-  logic                  passed;
-  logic                  in_frame_lines;
+  logic [OUT_Y_W-1:0] walk_y;
+  logic [ ProbeW-1:0] walk_k;
+  logic [  PosXW-1:0] walk_x;
+  logic [  LineW-1:0] lead_line;
+  logic               lead_ok;
+  logic               passed;
+  logic               in_frame_lines;
 
-  assign walk_x         = PosXW'({walk_k, {ProbeShift{1'b0}}});
-  assign lead_line      = LineW'(demand_line) + LineW'(lead);
+  assign walk_x = PosXW'({walk_k, {ProbeShift{1'b0}}});
+  assign lead_line = LineW'(demand_line) + LineW'(lead);
   assign lead_ok        = (LineW'(walk_y) < lead_line)
       || ((LineW'(walk_y) == lead_line) && (walk_x < demand_x));
-  assign passed         = (demand_line > walk_y) || ((demand_line == walk_y) && (demand_x > walk_x));
+  assign passed = (demand_line > walk_y) || ((demand_line == walk_y) && (demand_x > walk_x));
   assign in_frame_lines = walk_y < disp.vact;
 
   // Slices latched, counting a latch taken in this clock
@@ -135,12 +135,12 @@ module pa_scan_ahead
   assign restart_line = (LineW + 1)'(latched) << $clog2(SLICE_LINES);
 
   // Moves of the walk: a pose commit first, then the demand passing it
-  logic                restart;
-  logic                skip;
-  logic                jump;
-  logic [OUT_Y_W-1:0]  jump_y;
-  logic [ ProbeW-1:0]  jump_k;
-  logic [PosXW-1:0]    skip_k_full;
+  logic               restart;
+  logic               skip;
+  logic               jump;
+  logic [OUT_Y_W-1:0] jump_y;
+  logic [ ProbeW-1:0] jump_k;
+  logic [  PosXW-1:0] skip_k_full;
 
   assign restart     = walking && live && pose_commit && ((LineW + 1)'(walk_y) >= restart_line);
   assign skip        = walking && live && passed;
@@ -219,12 +219,12 @@ module pa_scan_ahead
   logic                  box_done;
   logic                  line_end;
 
-  assign credit_ok   = (32'(inflight) + 32'(fifo_count)) < FifoDepth;
+  assign credit_ok = (32'(inflight) + 32'(fifo_count)) < FifoDepth;
   assign issue       = walking && live && !jump && !aligning && in_frame_lines && lead_ok
       && credit_ok && rows_ok;
   assign issue_probe = issue && !prime;
-  assign line_end    = walk_k == last_k;
-  assign prev_ok     = (walk_y > run_y) && ((walk_y - 1'b1 > run_y) || (walk_k >= run_k));
+  assign line_end = walk_k == last_k;
+  assign prev_ok = (walk_y > run_y) && ((walk_y - 1'b1 > run_y) || (walk_k >= run_k));
 
   always_ff @(posedge clk) begin
     if (!rst_n || frame.flush) begin
@@ -260,11 +260,11 @@ module pa_scan_ahead
       step_y = DivW'(cell_h) << (align_left - 1'b1);
       step_x = DivW'(cell_w) << (align_left - 1'b1);
       if (rem_y >= step_y) begin
-        rem_y                   <= rem_y - step_y;
+        rem_y                  <= rem_y - step_y;
         quo_y[align_left-1'b1] <= 1'b1;
       end
       if (rem_x >= step_x) begin
-        rem_x                   <= rem_x - step_x;
+        rem_x                  <= rem_x - step_x;
         quo_x[align_left-1'b1] <= 1'b1;
       end
       align_left <= align_left - 1'b1;
@@ -324,8 +324,8 @@ module pa_scan_ahead
   // ==========================================================================
   // Pose of the probe line
   // ==========================================================================
-  logic [SLICE_W-1:0] walk_slice;
-  homography_t        walk_hom;
+  logic        [SLICE_W-1:0] walk_slice;
+  homography_t               walk_hom;
 
   assign walk_slice = SLICE_W'(walk_y >> $clog2(SLICE_LINES));
   assign walk_hom   = ({1'b0, walk_slice} < latched) ? pose[walk_slice[0]].hom : pose_committed.hom;

@@ -7,37 +7,37 @@ module pa_scan_box
 #(
     parameter int unsigned PROBE_W = 9
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             clear,
-    input  logic                             mesh_on,
-    input  logic            [ SRC_DIM_W-1:0] src_w,
-    input  logic            [ SRC_DIM_W-1:0] src_h,
-    input  logic                             border_mode,
-    input  logic                             in_valid,
-    input  logic                             in_probe,
-    input  logic                             in_read,
-    input  logic                             in_run_start,
-    input  logic                             in_span2,
-    input  logic                             in_skip,
-    input  logic                             in_prev_ok,
-    input  logic            [   PROBE_W-1:0] in_k,
-    input  logic            [   OUT_X_W-1:0] in_x,
-    input  logic            [   OUT_Y_W-1:0] in_y,
-    input  homography_t                      in_hom,
-    input  mesh_vert_t                       mesh_top,
-    input  mesh_vert_t                       mesh_bottom,
-    output logic                             out_valid,
-    output logic                             out_empty,
-    output logic            [  TILE_X_W-1:0] out_tx0,
-    output logic            [  TILE_X_W-1:0] out_tx1,
-    output logic            [  TILE_Y_W-1:0] out_ty0,
-    output logic            [  TILE_Y_W-1:0] out_ty1,
-    output logic                             out_prev_valid,
-    output logic            [  TILE_X_W-1:0] out_ptx0,
-    output logic            [  TILE_X_W-1:0] out_ptx1,
-    output logic            [  TILE_Y_W-1:0] out_pty0,
-    output logic            [  TILE_Y_W-1:0] out_pty1
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        clear,
+    input  logic                        mesh_on,
+    input  logic        [SRC_DIM_W-1:0] src_w,
+    input  logic        [SRC_DIM_W-1:0] src_h,
+    input  logic                        border_mode,
+    input  logic                        in_valid,
+    input  logic                        in_probe,
+    input  logic                        in_read,
+    input  logic                        in_run_start,
+    input  logic                        in_span2,
+    input  logic                        in_skip,
+    input  logic                        in_prev_ok,
+    input  logic        [  PROBE_W-1:0] in_k,
+    input  logic        [  OUT_X_W-1:0] in_x,
+    input  logic        [  OUT_Y_W-1:0] in_y,
+    input  homography_t                 in_hom,
+    input  mesh_vert_t                  mesh_top,
+    input  mesh_vert_t                  mesh_bottom,
+    output logic                        out_valid,
+    output logic                        out_empty,
+    output logic        [ TILE_X_W-1:0] out_tx0,
+    output logic        [ TILE_X_W-1:0] out_tx1,
+    output logic        [ TILE_Y_W-1:0] out_ty0,
+    output logic        [ TILE_Y_W-1:0] out_ty1,
+    output logic                        out_prev_valid,
+    output logic        [ TILE_X_W-1:0] out_ptx0,
+    output logic        [ TILE_X_W-1:0] out_ptx1,
+    output logic        [ TILE_Y_W-1:0] out_pty0,
+    output logic        [ TILE_Y_W-1:0] out_pty1
 );
 
   // ==========================================================================
@@ -80,12 +80,12 @@ module pa_scan_box
   typedef logic signed [TexW-1:0] tex_t;
 
   typedef struct packed {
-    logic                   valid;
-    logic                   probe;
-    logic                   skip;
-    logic                   prev_ok;
-    logic                   span2;
-    logic [PROBE_W-1:0]     k;
+    logic               valid;
+    logic               probe;
+    logic               skip;
+    logic               prev_ok;
+    logic               span2;
+    logic [PROBE_W-1:0] k;
   } ctl_t;
 
   // Per vertex column: smallest and largest offset of each axis
@@ -138,7 +138,7 @@ module pa_scan_box
   col_t column_2;
   logic read_2;
   logic run_start_2;
-  col_t history [HistCols];
+  col_t history[HistCols];
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -167,8 +167,8 @@ module pa_scan_box
     y_hi = OfsMin;
     for (int r = 0; r < 2; r++) begin
       mesh_vert_t vert;
-      ofs_t       dx     [NUM_CH];
-      ofs_t       dy     [NUM_CH];
+      ofs_t       dx   [NUM_CH];
+      ofs_t       dy   [NUM_CH];
       vert  = (r == 0) ? mesh_top : mesh_bottom;
       dx[0] = vert.r_dx;
       dx[1] = vert.g_dx;
@@ -244,7 +244,7 @@ module pa_scan_box
   // ==========================================================================
   // Homography at the probe start
   // ==========================================================================
-  homography_t              hom_1;
+  homography_t               hom_1;
   logic        [OUT_X_W-1:0] x_1;
   logic        [OUT_Y_W-1:0] y_1;
 
@@ -384,10 +384,10 @@ module pa_scan_box
   // ==========================================================================
   // Reciprocal
   // ==========================================================================
-  logic [NumEnds-1:0][ 5:0] exponent_12;
-  logic [NumEnds-1:0][23:0] recip_12;
-  num_t [NumEnds-1:0][NumAxes-1:0] num_d [StageEnd+1:StageRecip];
-  logic                            low_w_d[StageEnd+1:StageRecip];
+  logic [NumEnds-1:0][        5:0] exponent_12;
+  logic [NumEnds-1:0][       23:0] recip_12;
+  num_t [NumEnds-1:0][NumAxes-1:0] num_d       [StageEnd+1:StageRecip];
+  logic                            low_w_d     [StageEnd+1:StageRecip];
 
   for (genvar e = 0; e < NumEnds; e++) begin : g_recip
     pa_recip u_recip (
@@ -399,7 +399,7 @@ module pa_scan_box
   end
 
   always_ff @(posedge clk) begin
-    num_d[StageEnd+1] <= num_5;
+    num_d[StageEnd+1]   <= num_5;
     low_w_d[StageEnd+1] <= |low_w_5;
     for (int s = StageEnd + 2; s <= StageRecip; s++) begin
       num_d[s]   <= num_d[s-1];
@@ -413,8 +413,8 @@ module pa_scan_box
   // The numerator is scaled to 16 times the position times the mantissa of
   // W, saturated, and multiplied by an 18-bit reciprocal of the mantissa.
   // The error stays below 0.4 pixel for positions inside the saturation.
-  logic signed [ScaledW-1:0] scaled_13 [NumEnds][NumAxes];
-  logic        [ RecipW-1:0] recip_13  [NumEnds];
+  logic signed [ScaledW-1:0] scaled_13[NumEnds] [NumAxes];
+  logic        [ RecipW-1:0] recip_13 [NumEnds];
   logic                      low_w_13;
 
   always_ff @(posedge clk) begin
@@ -437,7 +437,7 @@ module pa_scan_box
     low_w_13 <= low_w_d[StageRecip];
   end
 
-  logic signed [ProdW-1:0] prod_14 [NumEnds][NumAxes];
+  logic signed [ProdW-1:0] prod_14  [NumEnds][NumAxes];
   logic                    low_w_14;
 
   always_ff @(posedge clk) begin
@@ -452,8 +452,8 @@ module pa_scan_box
   // ==========================================================================
   // Box in texels
   // ==========================================================================
-  pos_t pos_lo_15 [NumAxes];
-  pos_t pos_hi_15 [NumAxes];
+  pos_t pos_lo_15[NumAxes];
+  pos_t pos_hi_15[NumAxes];
   logic low_w_15;
 
   always_ff @(posedge clk) begin
@@ -468,8 +468,8 @@ module pa_scan_box
     low_w_15 <= low_w_14;
   end
 
-  logic signed [SumW-1:0] sum_lo_16 [NumAxes];
-  logic signed [SumW-1:0] sum_hi_16 [NumAxes];
+  logic signed [SumW-1:0] sum_lo_16[NumAxes];
+  logic signed [SumW-1:0] sum_hi_16[NumAxes];
   logic                   low_w_16;
 
   always_ff @(posedge clk) begin
@@ -481,18 +481,18 @@ module pa_scan_box
   end
 
   // One texel of margin on each side, and the second texel of the pair
-  logic [  TILE_X_W-1:0] tx0_17;
-  logic [  TILE_X_W-1:0] tx1_17;
-  logic [  TILE_Y_W-1:0] ty0_17;
-  logic [  TILE_Y_W-1:0] ty1_17;
-  logic                  empty_17;
+  logic [TILE_X_W-1:0] tx0_17;
+  logic [TILE_X_W-1:0] tx1_17;
+  logic [TILE_Y_W-1:0] ty0_17;
+  logic [TILE_Y_W-1:0] ty1_17;
+  logic                empty_17;
 
   always_ff @(posedge clk) begin
-    logic              outside;
-    logic [TexW-1:0]   first    [NumAxes];
-    logic [TexW-1:0]   last     [NumAxes];
-    logic [TexW-1:0]   tile_lo  [NumAxes];
-    logic [TexW-1:0]   tile_hi  [NumAxes];
+    logic            outside;
+    logic [TexW-1:0] first   [NumAxes];
+    logic [TexW-1:0] last    [NumAxes];
+    logic [TexW-1:0] tile_lo [NumAxes];
+    logic [TexW-1:0] tile_hi [NumAxes];
     outside = 1'b0;
     for (int a = 0; a < NumAxes; a++) begin
       tex_t lo;
@@ -505,14 +505,14 @@ module pa_scan_box
         outside = 1'b1;
       end
       first[a] = (lo < 0) ? '0 : ((lo > top) ? top : lo);
-      last[a]  = (hi < 0) ? '0 : ((hi > top) ? top : hi);
+      last[a] = (hi < 0) ? '0 : ((hi > top) ? top : hi);
       tile_lo[a] = first[a] >> $clog2(TILE_DIM);
       tile_hi[a] = last[a] >> $clog2(TILE_DIM);
     end
-    tx0_17   <= TILE_X_W'(tile_lo[0]);
-    tx1_17   <= TILE_X_W'(tile_hi[0]);
-    ty0_17   <= TILE_Y_W'(tile_lo[1]);
-    ty1_17   <= TILE_Y_W'(tile_hi[1]);
+    tx0_17 <= TILE_X_W'(tile_lo[0]);
+    tx1_17 <= TILE_X_W'(tile_hi[0]);
+    ty0_17 <= TILE_Y_W'(tile_lo[1]);
+    ty1_17 <= TILE_Y_W'(tile_hi[1]);
     empty_17 <= outside || low_w_16 || !ctl[StageTile-1].probe || ctl[StageTile-1].skip
         || (tile_hi[0] - tile_lo[0] >= TexW'(MaxCols))
         || (tile_hi[1] - tile_lo[1] >= TexW'(MaxRows));
@@ -565,15 +565,15 @@ module pa_scan_box
 
   logic prev_box_valid;
 
-  assign prev_box_valid = prev_rdata[PrevW-1];
+  assign prev_box_valid                           = prev_rdata[PrevW-1];
 
-  assign out_valid      = ctl[StageOut].valid && ctl[StageOut].probe;
-  assign out_empty      = empty_18;
-  assign out_tx0        = tx0_18;
-  assign out_tx1        = tx1_18;
-  assign out_ty0        = ty0_18;
-  assign out_ty1        = ty1_18;
-  assign out_prev_valid = ctl[StageOut].prev_ok && prev_box_valid;
+  assign out_valid                                = ctl[StageOut].valid && ctl[StageOut].probe;
+  assign out_empty                                = empty_18;
+  assign out_tx0                                  = tx0_18;
+  assign out_tx1                                  = tx1_18;
+  assign out_ty0                                  = ty0_18;
+  assign out_ty1                                  = ty1_18;
+  assign out_prev_valid                           = ctl[StageOut].prev_ok && prev_box_valid;
   assign {out_ptx0, out_ptx1, out_pty0, out_pty1} = prev_rdata[PrevW-2:0];
 
 endmodule

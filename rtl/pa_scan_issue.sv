@@ -5,24 +5,24 @@
 module pa_scan_issue
   import pa_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        clear,
-    input  logic                        live,
-    input  logic                        in_valid,
-    output logic                        in_ready,
-    input  logic       [  TILE_X_W-1:0] in_tx0,
-    input  logic       [  TILE_X_W-1:0] in_tx1,
-    input  logic       [  TILE_Y_W-1:0] in_ty0,
-    input  logic       [  TILE_Y_W-1:0] in_ty1,
-    input  logic                        in_prev_valid,
-    input  logic       [  TILE_X_W-1:0] in_ptx0,
-    input  logic       [  TILE_X_W-1:0] in_ptx1,
-    input  logic       [  TILE_Y_W-1:0] in_pty0,
-    input  logic       [  TILE_Y_W-1:0] in_pty1,
-           pa_pref_if.gen               pref,
-    output logic       [ CNT_INC_W-1:0] cnt_pf_lookup,
-    output logic       [ CNT_INC_W-1:0] cnt_pf_duplicate
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          clear,
+    input  logic                          live,
+    input  logic                          in_valid,
+    output logic                          in_ready,
+    input  logic          [ TILE_X_W-1:0] in_tx0,
+    input  logic          [ TILE_X_W-1:0] in_tx1,
+    input  logic          [ TILE_Y_W-1:0] in_ty0,
+    input  logic          [ TILE_Y_W-1:0] in_ty1,
+    input  logic                          in_prev_valid,
+    input  logic          [ TILE_X_W-1:0] in_ptx0,
+    input  logic          [ TILE_X_W-1:0] in_ptx1,
+    input  logic          [ TILE_Y_W-1:0] in_pty0,
+    input  logic          [ TILE_Y_W-1:0] in_pty1,
+           pa_pref_if.gen                 pref,
+    output logic          [CNT_INC_W-1:0] cnt_pf_lookup,
+    output logic          [CNT_INC_W-1:0] cnt_pf_duplicate
 );
 
   localparam int unsigned Cols = 8;
@@ -72,7 +72,7 @@ module pa_scan_issue
         logic [TILE_Y_W-1:0] ty;
         tx = in_tx0 + TILE_X_W'(c);
         ty = in_ty0 + TILE_Y_W'(r);
-        in_box[r*Cols+c]  = (TILE_X_W'(c) <= in_tx1 - in_tx0) && (TILE_Y_W'(r) <= in_ty1 - in_ty0);
+        in_box[r*Cols+c] = (TILE_X_W'(c) <= in_tx1 - in_tx0) && (TILE_Y_W'(r) <= in_ty1 - in_ty0);
         in_prev[r*Cols+c] = in_prev_valid && (tx >= in_ptx0) && (tx <= in_ptx1)
             && (ty >= in_pty0) && (ty <= in_pty1);
       end
@@ -83,22 +83,22 @@ module pa_scan_issue
   // ==========================================================================
   // Sector stage
   // ==========================================================================
-  logic                   s_valid;
-  logic [ TILE_X_W-1:0]   s_tx0;
-  logic [ TILE_Y_W-1:0]   s_ty0;
-  mask_t                  s_mask;
-  logic                   s_load;
-  logic                   s_move;
-  logic                   t_free;
-  sector_t                cam      [SectorDepth];
-  logic [SectorDepth-1:0] cam_valid;
-  logic [ SectorPtrW-1:0] cam_ptr;
-  logic [      Quads-1:0] need;
-  logic [      Quads-1:0] known;
-  sector_t                quad_sector[Quads];
-  logic [      Quads-1:0] pending;
-  logic [      QuadW-1:0] pend_sel;
-  logic                   hdr_fire;
+  logic                      s_valid;
+  logic    [   TILE_X_W-1:0] s_tx0;
+  logic    [   TILE_Y_W-1:0] s_ty0;
+  mask_t                     s_mask;
+  logic                      s_load;
+  logic                      s_move;
+  logic                      t_free;
+  sector_t                   cam        [SectorDepth];
+  logic    [SectorDepth-1:0] cam_valid;
+  logic    [ SectorPtrW-1:0] cam_ptr;
+  logic    [      Quads-1:0] need;
+  logic    [      Quads-1:0] known;
+  sector_t                   quad_sector[      Quads];
+  logic    [      Quads-1:0] pending;
+  logic    [      QuadW-1:0] pend_sel;
+  logic                      hdr_fire;
 
   // Part p q holds the tiles in sector row p and sector column q of the
   // box, counted from its first tile.
@@ -175,16 +175,16 @@ module pa_scan_issue
   // ==========================================================================
   // Tile stage
   // ==========================================================================
-  logic  [TILE_X_W-1:0]                    t_tx0;
-  logic  [TILE_Y_W-1:0]                    t_ty0;
-  mask_t                                   t_mask;
-  mask_t                                   t_taken;
-  logic  [CACHE_HALVES-1:0]                slot_valid;
-  tile_t [CACHE_HALVES-1:0]                slot;
-  logic  [CACHE_HALVES-1:0]                accept;
-  logic  [CACHE_HALVES-1:0]                pick;
-  logic  [CACHE_HALVES-1:0]                pick_dup;
-  tile_t [CACHE_HALVES-1:0]                pick_tile;
+  logic  [    TILE_X_W-1:0]                  t_tx0;
+  logic  [    TILE_Y_W-1:0]                  t_ty0;
+  mask_t                                     t_mask;
+  mask_t                                     t_taken;
+  logic  [CACHE_HALVES-1:0]                  slot_valid;
+  tile_t [CACHE_HALVES-1:0]                  slot;
+  logic  [CACHE_HALVES-1:0]                  accept;
+  logic  [CACHE_HALVES-1:0]                  pick;
+  logic  [CACHE_HALVES-1:0]                  pick_dup;
+  tile_t [CACHE_HALVES-1:0]                  pick_tile;
   tile_t [CACHE_HALVES-1:0][RecentDepth-1:0] recent;
   logic  [CACHE_HALVES-1:0][RecentDepth-1:0] recent_valid;
   logic  [CACHE_HALVES-1:0][    RecentW-1:0] recent_ptr;
@@ -192,9 +192,9 @@ module pa_scan_issue
   always_comb begin
     t_taken = '0;
     for (int h = 0; h < CACHE_HALVES; h++) begin
-      logic                 found;
-      logic [CandW-1:0]     index;
-      mask_t                half_mask;
+      logic              found;
+      logic  [CandW-1:0] index;
+      mask_t             half_mask;
       accept[h] = slot_valid[h] && pref.tile_ready[h] && live;
       for (int n = 0; n < Cands; n++) begin
         half_mask[n] = t_mask[n] && ((t_tx0[0] ^ 1'(n % Cols)) == 1'(h));
@@ -277,7 +277,7 @@ module pa_scan_issue
   // ==========================================================================
   // Counters
   // ==========================================================================
-  // Line-filter drops arrive up to 32 at a time and are paced out through a
+  // Line-filter drops arrive up to 64 at a time and are paced out through a
   // backlog, because a counter takes at most 15 events a clock.
   logic [  DupInW-1:0] dup_in;
   logic [BacklogW-1:0] backlog;

@@ -17,6 +17,7 @@ VALUE_BITS = 12
 def main() -> None:
     path = sys.argv[1] if len(sys.argv) > 1 else "rtl/pa_recip_rom.sv"
     entries = 1 << INDEX_BITS
+    half = entries // 2
     lines = [
         "// " + "=" * 76,
         "// pa_recip_rom.sv : reciprocal seed table, written by pa_gen_recip_rom.py",
@@ -27,18 +28,30 @@ def main() -> None:
         f"    output logic [{VALUE_BITS - 1}:0] value",
         ");",
         "",
-        "  always_comb begin",
-        "    unique case (index)",
+        "  // The table is written as two halves, so that synthesis sees two small",
+        "  // ROMs below the flow's memory limit rather than one large one.",
+        f"  logic [{VALUE_BITS - 1}:0] value_low;",
+        f"  logic [{VALUE_BITS - 1}:0] value_high;",
+        "",
     ]
-    for i in range(entries):
-        midpoint = 1.0 + (i + 0.5) / entries
-        value = round((1 << VALUE_BITS) / midpoint)
-        assert (1 << (VALUE_BITS - 1)) <= value < (1 << VALUE_BITS)
-        label = f"{INDEX_BITS}'d{i}:"
-        lines.append(f"      {label:<8}value = {VALUE_BITS}'d{value};")
+    for name, base in (("value_low", 0), ("value_high", half)):
+        lines += [
+            "  always_comb begin",
+            f"    unique case (index[{INDEX_BITS - 2}:0])",
+        ]
+        for i in range(half):
+            midpoint = 1.0 + (base + i + 0.5) / entries
+            value = round((1 << VALUE_BITS) / midpoint)
+            assert (1 << (VALUE_BITS - 1)) <= value < (1 << VALUE_BITS)
+            label = f"{INDEX_BITS - 1}'d{i}:"
+            lines.append(f"      {label:<8}{name} = {VALUE_BITS}'d{value};")
+        lines += [
+            "    endcase",
+            "  end",
+            "",
+        ]
     lines += [
-        "    endcase",
-        "  end",
+        f"  assign value = index[{INDEX_BITS - 1}] ? value_high : value_low;",
         "",
         "endmodule",
         "",

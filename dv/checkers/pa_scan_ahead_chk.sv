@@ -8,28 +8,29 @@ module pa_scan_ahead_chk
     parameter int unsigned PROBE_W = 9,
     parameter int unsigned COUNT_W = 11
 ) (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic                                   flush,
-    input logic                                   run,
-    input logic                                   abort,
-    input logic [       OUT_QX_W-1:0]             hact,
-    input logic [      PF_LEAD_W-1:0]             lead,
-    input logic                                   issue_probe,
-    input logic [        OUT_Y_W-1:0]             walk_y,
-    input logic [        PROBE_W-1:0]             walk_k,
-    input logic                                   demand_fire,
-    input logic [        OUT_Y_W-1:0]             demand_line,
-    input logic [       OUT_QX_W-1:0]             demand_qx,
-    input logic [   CACHE_HALVES-1:0]             tile_valid,
-    input logic [   CACHE_HALVES-1:0]             tile_ready,
-    input logic [   CACHE_HALVES-1:0][TILE_X_W-1:0] tile_tx,
-    input logic [   CACHE_HALVES-1:0][TILE_Y_W-1:0] tile_ty,
-    input logic                                   hdr_valid,
-    input logic                                   hdr_ready,
-    input logic [       TILE_X_W-1:0]             hdr_tx,
-    input logic [       TILE_Y_W-1:0]             hdr_ty,
-    input logic [        COUNT_W-1:0]             pf_count
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  flush,
+    input logic                                  run,
+    input logic                                  abort,
+    input logic [    OUT_QX_W-1:0]               hact,
+    input logic [   PF_LEAD_W-1:0]               lead,
+    input logic                                  issue_probe,
+    input logic [     OUT_Y_W-1:0]               walk_y,
+    input logic [     PROBE_W-1:0]               walk_k,
+    input logic                                  demand_fire,
+    input logic [     OUT_Y_W-1:0]               demand_line,
+    input logic [    OUT_QX_W-1:0]               demand_qx,
+    input logic [CACHE_HALVES-1:0]               tile_valid,
+    input logic [CACHE_HALVES-1:0]               tile_ready,
+    input logic [CACHE_HALVES-1:0][TILE_X_W-1:0] tile_tx,
+    input logic [CACHE_HALVES-1:0][TILE_Y_W-1:0] tile_ty,
+    input logic                                  hdr_valid,
+    input logic                                  hdr_ready,
+    input logic [    TILE_X_W-1:0]               hdr_tx,
+    input logic [    TILE_Y_W-1:0]               hdr_ty,
+    input logic [     COUNT_W-1:0]               pf_count,
+    input logic                                  demand_seen
 );
 
   localparam int unsigned SecColW = TILE_X_W - $clog2(HDR_BLOCK_COLS);
@@ -69,21 +70,44 @@ module pa_scan_ahead_chk
   // ==========================================================================
   // Cap
   // ==========================================================================
+  // The cap is PF_CAP_START until the frame's first demand lookup and
+  // PF_CAP after it.
+  int cap;
+  bit demand_since_flush;
+
+  assign cap = demand_seen ? PF_CAP : PF_CAP_START;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      demand_since_flush <= 1'b0;
+    end else if (demand_fire) begin
+      demand_since_flush <= 1'b1;
+    end
+  end
+
+  a_demand_seen :
+  assert property (@(posedge clk) disable iff (!rst_n) demand_seen |-> demand_since_flush)
+  else $error("pa_scan_ahead: start cap left before any demand quad reached the cache");
+
   for (genvar h = 0; h < CACHE_HALVES; h++) begin : g_half
     a_cap :
     assert property (@(posedge clk) disable iff (!rst_n)
-        tile_valid[h] && tile_ready[h] |-> 32'(pf_count) < PF_CAP)
+        tile_valid[h] && tile_ready[h] |-> int'(pf_count) < cap)
     else $error("pa_scan_ahead: prefetch of half %0d taken at the cap (%0d)", h, pf_count);
 
     a_tile_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
         tile_valid[h] && !tile_ready[h] |=> flush || abort || !run
-        || (tile_valid[h] && $stable(tile_tx[h]) && $stable(tile_ty[h])))
+        || (tile_valid[h] && $stable(
+        tile_tx[h]
+    ) && $stable(
+        tile_ty[h]
+    )))
     else $error("pa_scan_ahead: tile request of half %0d changed before it was taken", h);
   end
 
   a_cap_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(pf_count) <= PF_CAP + CACHE_HALVES)
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(pf_count) <= PF_CAP_START + CACHE_HALVES)
   else $error("pa_scan_ahead: %0d prefetched slots, above the cap", pf_count);
 
   // ==========================================================================
@@ -92,7 +116,11 @@ module pa_scan_ahead_chk
   a_hdr_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       hdr_valid && !hdr_ready |=> flush || abort || !run
-      || (hdr_valid && $stable(hdr_tx) && $stable(hdr_ty)))
+      || (hdr_valid && $stable(
+      hdr_tx
+  ) && $stable(
+      hdr_ty
+  )))
   else $error("pa_scan_ahead: header request changed before it was taken");
 
   a_stopped :
@@ -118,7 +146,8 @@ module pa_scan_ahead_chk
         end
       end
     end else if (hdr_valid && hdr_ready) begin
-      sector_sent[SecColW'(hdr_tx>>$clog2(HDR_BLOCK_COLS))][SecRowW'(hdr_ty>>$clog2(HDR_BLOCK_ROWS))] <= 1'b1;
+      sector_sent[SecColW'(hdr_tx>>$clog2(HDR_BLOCK_COLS))][
+          SecRowW'(hdr_ty>>$clog2(HDR_BLOCK_ROWS))] <= 1'b1;
     end
   end
 
@@ -127,10 +156,17 @@ module pa_scan_ahead_chk
       for (int h = 0; h < CACHE_HALVES; h++) begin
         if (tile_valid[h] && tile_ready[h]) begin
           a_hdr_first :
-          assert (sector_sent[SecColW'(tile_tx[h] >> $clog2(HDR_BLOCK_COLS))]
-                             [SecRowW'(tile_ty[h] >> $clog2(HDR_BLOCK_ROWS))])
-          else $error("pa_scan_ahead: tile (%0d, %0d) requested before its header sector",
-                      tile_tx[h], tile_ty[h]);
+          assert (sector_sent[SecColW'(tile_tx[h]>>$clog2(
+              HDR_BLOCK_COLS
+          ))][SecRowW'(tile_ty[h]>>$clog2(
+              HDR_BLOCK_ROWS
+          ))])
+          else
+            $error(
+                "pa_scan_ahead: tile (%0d, %0d) requested before its header sector",
+                tile_tx[h],
+                tile_ty[h]
+            );
           a_half :
           assert (tile_tx[h][0] == 1'(h))
           else $error("pa_scan_ahead: tile column %0d offered to half %0d", tile_tx[h], h);
@@ -140,6 +176,6 @@ module pa_scan_ahead_chk
   end
 
   c_at_cap :
-  cover property (@(posedge clk) disable iff (!rst_n) tile_valid != '0 && 32'(pf_count) >= PF_CAP);
+  cover property (@(posedge clk) disable iff (!rst_n) tile_valid != '0 && int'(pf_count) >= cap);
 
 endmodule

@@ -487,7 +487,7 @@ module tb_layer_fetch;
     $display("directed placements: %0d quads checked, %0d errors", quads_checked, errors);
 
     // Random placements, latency, stalls and read errors
-    for (int f = 0; f < 40; f++) begin
+    for (int f = 0; f < 80; f++) begin
       hact = $urandom_range(48, 4);
       vact = $urandom_range(24, 2);
       disp.hact = OUT_QX_W'(hact);

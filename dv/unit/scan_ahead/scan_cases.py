@@ -29,12 +29,16 @@ ROLL_P10 = warp(10.0, 0.8)
 ROLL_LOW = warp(10.0, 0.8, shift=(0.0, 200.0))
 STEADY   = dict(ready=100, hdr_ready=100, cap=(0, 0, 0), steady=1)
 
+# Offsets that swing by about 12 pixels from one vertex to the next, so a box
+# formed from the wrong cell misses tiles of the right one
+WAVE     = dict(amplitude=12.0, period=6.0, chroma=0.1)
+
 
 def scenario(name, poses, **options):
     case = dict(WINDOW)
     case.update(name=name, poses=poses, lead=4, border=0, mesh=None, lines=[256],
-                initial=[0], leads=None, commits=[], stalls=[], aborts=[], resets=[],
-                ready=75, hdr_ready=85,
+                initial=[0], leads=None, commits=[], stalls=[], jumps=[], aborts=[], resets=[],
+                ready=75, hdr_ready=85, demand=74,
                 cap=(5, 20, 200), steady=0, seed=1)
     case.update(options)
     if case['leads'] is None:
@@ -70,9 +74,22 @@ SCENARIOS = [
              lines=[320], seed=18),
     scenario('chroma_spread', [warp(-10.0, 1.3)], mesh=(0.04, 0.6), border=1, lead=8,
              lines=[320], seed=21),
+    scenario('flush_filters', [warp()], lines=[10, 64], initial=[0, 0], seed=22),
+    scenario('full_rate', [ROLL_LOW], lines=[256], demand=100, seed=23, **STEADY),
     scenario('header_slow', [ROLL_P10], hdr_ready=30, lines=[256], seed=19),
     scenario('reset', [ROLL_P10, warp(6.0, 0.9)], lines=[200, 150], initial=[0, 1],
              resets=[(0, 120)], seed=20),
+    scenario('skip_lens', [warp(6.0, 0.95)], mesh=WAVE, lines=[320],
+             jumps=[(0, 20, 37, 36, 45, 1500), (0, 60, 90, 75, 11, 1500),
+                    (0, 100, 150, 119, 133, 1500), (0, 150, 5, 168, 187, 1500),
+                    (0, 200, 60, 217, 2, 1500), (0, 250, 120, 264, 95, 1500)],
+             seed=24),
+    scenario('commit_lens', [warp(5.0, 0.95), warp(-6.0, 1.05, shift=(10.0, -30.0)),
+                             warp(8.0, 0.9, shift=(-20.0, 40.0)), warp(0.0, 1.1)],
+             mesh=WAVE, lead=8, lines=[384],
+             commits=[(0, 29, 1, 150, 800), (0, 125, 2, 40, 800), (0, 221, 3, 111, 800),
+                      (0, 317, 0, 170, 800)],
+             seed=25),
     scenario('wide', [warp(10.0, 0.8, shift=(0.0, 500.0))],
              src=(3072, 3072), hact=768, vact=3072, line_clocks=1075, blank=6, lines=[24],
              seed=17, **STEADY),
@@ -87,9 +104,17 @@ def build_mesh(case):
     mesh = np.zeros((pa_ref.MESH_VERTICES, pa_ref.MESH_VERTICES, 6), dtype=np.int64)
     if case['mesh'] is None:
         return mesh
-    strength, chroma = case['mesh']
     width, lines = 4 * case['hact'], case['vact']
     row, column = np.mgrid[0:pa_ref.MESH_VERTICES, 0:pa_ref.MESH_VERTICES]
+    if isinstance(case['mesh'], dict):
+        amplitude = 64 * case['mesh']['amplitude']
+        phase = 2 * np.pi / case['mesh']['period']
+        for channel in range(3):
+            gain = amplitude * (1.0 + case['mesh']['chroma'] * (channel - 1))
+            mesh[..., 2 * channel] = np.rint(gain * np.sin(phase * (column + 0.7 * row)))
+            mesh[..., 2 * channel + 1] = np.rint(gain * np.cos(phase * (row + 0.6 * column)))
+        return np.clip(mesh, -32768, 32767)
+    strength, chroma = case['mesh']
     center_x, center_y = width / 2.0, lines / 2.0
     dx = column * (width // 64) - center_x
     dy = row * (lines // 64) - center_y
@@ -179,6 +204,7 @@ def write_case(case, directory):
         handle.write('ready %d %d\n' % (case['ready'], case['hdr_ready']))
         handle.write('cap %d %d %d\n' % case['cap'])
         handle.write('steady %d\n' % case['steady'])
+        handle.write('demand %d\n' % case['demand'])
         handle.write('seed %d\n' % case['seed'])
         handle.write('need_lines %d\n' % line_count)
         for index, pose in enumerate(poses):
@@ -186,10 +212,12 @@ def write_case(case, directory):
         for frame, (lines, initial, lead) in enumerate(zip(case['lines'], case['initial'],
                                                            case['leads'])):
             handle.write('frame %d %d %d %d\n' % (frame, lines, initial, lead))
-        for frame, line, pose in case['commits']:
-            handle.write('commit %d %d %d\n' % (frame, line, pose))
+        for commit in case['commits']:
+            handle.write('commit %s\n' % ' '.join('%d' % value for value in commit))
         for frame, line, clocks in case['stalls']:
             handle.write('stall %d %d %d\n' % (frame, line, clocks))
+        for jump in case['jumps']:
+            handle.write('jump %d %d %d %d %d %d\n' % jump)
         for frame, line, clocks in case['aborts']:
             handle.write('abort %d %d %d\n' % (frame, line, clocks))
         for frame, line in case['resets']:

@@ -10,4 +10,6 @@ rtl/pa_recip.sv
 rtl/pa_scan_box.sv
 rtl/pa_scan_issue.sv
 rtl/pa_scan_ahead.sv
+dv/checkers/pa_scan_ahead_chk.sv
+dv/unit/scan_ahead/tb_scan_binds.sv
 dv/unit/scan_ahead/tb_scan_ahead.sv

@@ -18,9 +18,11 @@ module tb_scan_ahead;
   localparam int unsigned MaxMessages = 30;
   localparam int unsigned RowClocks = 150;
   localparam int unsigned SectorWindow = 16;
+  localparam real DisplayRate = 4.0 / 1.40;
   localparam int unsigned MaxSpanCols = 8;
   localparam int unsigned MaxSpanRows = 8;
-  localparam int unsigned DemandReadyPct = 74;
+  localparam int JumpStallClocks = 1 << 30;
+  localparam longint OpenEnd = 64'sh3fff_ffff_ffff_ffff;
 
   logic clk;
   logic rst_n;
@@ -83,7 +85,20 @@ module tb_scan_ahead;
     int frame;
     int line;
     int value;
+    int qx;
+    int hold;
   } event_t;
+
+  // Directory stall from quad (line, qx) until quad (to_line, to_qx) is
+  // taken, then a demand pause of hold clocks
+  typedef struct {
+    int frame;
+    int line;
+    int qx;
+    int to_line;
+    int to_qx;
+    int hold;
+  } jump_t;
 
   string       cases_dir;
   string       case_name;
@@ -104,6 +119,7 @@ module tb_scan_ahead;
   int          cap_min;
   int          cap_max;
   int          steady;
+  int          demand_pct;
   int          case_seed;
   int          need_lines;
   int          num_poses;
@@ -114,6 +130,7 @@ module tb_scan_ahead;
   event_t      reset_events [         $];
   event_t      commit_events[         $];
   event_t      stall_events [         $];
+  jump_t       jump_events  [         $];
   event_t      abort_events [         $];
 
   // Derived geometry
@@ -311,6 +328,7 @@ module tb_scan_ahead;
   longint errors;
   longint case_errors;
   int     messages;
+  int     run_seed;
   bit     in_frame;
   int     frame_index;
   int     frame_lines_cur;
@@ -362,6 +380,11 @@ module tb_scan_ahead;
   longint  excl_from;
   longint  excl_until;
   longint  excl_d;
+  longint  cover_until;
+  int      hold_left;
+  bit      jump_on;
+  int      jump_at;
+  longint  jumps_done;
   bit      resumed          [CACHE_HALVES];
   longint  hdr_in_stall;
   longint  hdr_stall_max;
@@ -385,6 +408,9 @@ module tb_scan_ahead;
   int      prev_tx          [CACHE_HALVES];
   int      prev_ty          [CACHE_HALVES];
   longint  offer_time       [CACHE_HALVES];
+  longint  offer_d          [CACHE_HALVES];
+  longint  hdr_offer_time;
+  longint  hdr_offer_d;
   bit      prev_hdr_valid;
   bit      prev_hdr_ready;
   int      prev_hdr_tx;
@@ -438,19 +464,20 @@ module tb_scan_ahead;
     return committed_id;
   endfunction
 
-  // Finds a walkable probe whose grown box meets the texel rectangle. Probes
+  // Finds a probe below the lead bound at the start of the offer whose grown
+  // box meets the texel rectangle. Probes
   // below the demand position are searched last and reported as behind. A
   // request held through a long stall can come from a probe that was ahead
   // when the stall began, so the search then reaches back from that point.
   function automatic int find_probe(int x0, int x1, int y0, int y1, longint offer,
-                                    output bit behind, input bit lowest = 1'b0);
+                                    longint offer_pos, output bit behind, input bit lowest = 1'b0);
     longint bound;
     int     top;
     int     here;
     int     floor_index;
     bit     grace;
     behind = 1'b0;
-    bound = demand_pos + lead_pix;
+    bound = offer_pos + lead_pix;
     top = int'((bound + 7) / 8) - 1;
     if (top > need_lines * probes - 1) top = need_lines * probes - 1;
     if (top > vact * probes - 1) top = vact * probes - 1;
@@ -484,6 +511,12 @@ module tb_scan_ahead;
   // ==========================================================================
   function automatic bit excluded();
     return cycle >= excl_from && cycle <= excl_until;
+  endfunction
+
+  // A jump lets the walk regain its lead while demand pauses, so the
+  // footprint and box checks resume with the first quad after the pause
+  function automatic bit cover_paused();
+    return cycle >= excl_from && cycle <= cover_until;
   endfunction
 
   function automatic bit last_restart(int y, output commit_t found);
@@ -624,10 +657,11 @@ module tb_scan_ahead;
       last_quad_time = cycle;
       demand_pos = longint'(line) * width + 4 * qx + 4;
       if (lead != 0) begin
-        check_cover(line, qx, excluded());
-        if (qx % 2 == 0 && !excluded()) check_probe(qx / 2, line);
+        check_cover(line, qx, cover_paused());
+        if (qx % 2 == 0 && !cover_paused()) check_probe(qx / 2, line);
       end
       if (qx == 0) demand_events(line);
+      quad_events(line, qx);
       dq_qx++;
       if (dq_qx == hact) begin
         dq_qx = 0;
@@ -655,7 +689,10 @@ module tb_scan_ahead;
       if (pref_if.tile_valid[h]) begin
         bit new_offer;
         new_offer = !(prev_valid[h] && !prev_ready[h]) || tx != prev_tx[h] || ty != prev_ty[h];
-        if (new_offer) offer_time[h] = cycle;
+        if (new_offer) begin
+          offer_time[h] = cycle;
+          offer_d[h] = demand_pos;
+        end
         if (prev_abort) fail($sformatf("half %0d request after abort", h));
         if (lead == 0) fail($sformatf("half %0d request with LEAD 0", h));
         if (tx % 2 != h) fail($sformatf("tile (%0d, %0d) offered to half %0d", tx, ty, h));
@@ -694,6 +731,11 @@ module tb_scan_ahead;
       fail("header prefetch withdrawn or changed before ready");
     end
     if (pref_if.hdr_valid) begin
+      if (!(prev_hdr_valid && !prev_hdr_ready) || int'(pref_if.hdr_tx) != prev_hdr_tx
+          || int'(pref_if.hdr_ty) != prev_hdr_ty) begin
+        hdr_offer_time = cycle;
+        hdr_offer_d = demand_pos;
+      end
       if (prev_abort) fail("header prefetch after abort");
       if (lead == 0) fail("header prefetch with LEAD 0");
     end
@@ -712,7 +754,7 @@ module tb_scan_ahead;
     idx = ty * tiles_x + tx;
     lookups++;
     lookups_frame++;
-    found = find_probe(8 * tx, 8 * tx + 7, 8 * ty, 8 * ty + 7, offer_time[h], behind);
+    found = find_probe(8 * tx, 8 * tx + 7, 8 * ty, 8 * ty + 7, offer_time[h], offer_d[h], behind);
     if (found < 0) begin
       outside++;
       fail($sformatf(
@@ -721,7 +763,8 @@ module tb_scan_ahead;
       if (behind) behind_in_stall++;
 
       // Held requests drain first, then the walk goes on from the skip point
-      lowest = find_probe(8 * tx, 8 * tx + 7, 8 * ty, 8 * ty + 7, offer_time[h], behind, 1'b1);
+      lowest = find_probe(8 * tx, 8 * tx + 7, 8 * ty, 8 * ty + 7, offer_time[h], offer_d[h], behind,
+                          1'b1);
       if (longint'(lowest) * 8 >= demand_pos - 2 * width) begin
         resumed[h] = 1'b1;
       end else if (resumed[h] && longint'(found) * 8 < demand_pos - 2 * width) begin
@@ -761,7 +804,8 @@ module tb_scan_ahead;
         64 * (tx / HDR_BLOCK_COLS) + 63,
         32 * (ty / HDR_BLOCK_ROWS),
         32 * (ty / HDR_BLOCK_ROWS) + 31,
-        cycle,
+        hdr_offer_time,
+        hdr_offer_d,
         behind
     );
     if (found < 0) begin
@@ -813,11 +857,6 @@ module tb_scan_ahead;
         && line + 2 < vact) begin
       latch_req = 1'b1;
     end
-    foreach (commit_events[e]) begin
-      if (commit_events[e].frame == frame_index && commit_events[e].line == line) begin
-        commit_req = commit_events[e].value;
-      end
-    end
     foreach (stall_events[e]) begin
       if (stall_events[e].frame == frame_index && stall_events[e].line == line) begin
         stall_req = stall_events[e].value;
@@ -835,6 +874,53 @@ module tb_scan_ahead;
         demand_done = 1'b1;
       end
     end
+  endfunction
+
+  // Commits and jumps tied to one quad
+  function automatic void quad_events(int line, int qx);
+    foreach (commit_events[e]) begin
+      if (commit_events[e].frame == frame_index && commit_events[e].line == line
+          && commit_events[e].qx == qx) begin
+        commit_req = commit_events[e].value;
+        hold_left  = commit_events[e].hold;
+      end
+    end
+    foreach (jump_events[e]) begin
+      if (jump_events[e].frame != frame_index) continue;
+      if (!jump_on && jump_events[e].line == line && jump_events[e].qx == qx) begin
+        jump_on      = 1'b1;
+        jump_at      = e;
+        stall_left   = JumpStallClocks;
+        excl_from    = cycle + 1;
+        excl_until   = OpenEnd;
+        cover_until  = OpenEnd;
+        excl_d       = demand_pos;
+        resumed[0]   = 1'b0;
+        resumed[1]   = 1'b0;
+        hdr_in_stall = 0;
+      end else if (jump_on && jump_at == e && jump_events[e].to_line == line
+                   && jump_events[e].to_qx == qx) begin
+        end_jump(jump_events[e].hold);
+      end
+    end
+  endfunction
+
+  // The walk lands on the first probe at or after D, and that line starts
+  // afresh, with no line filter from the line above
+  function automatic void end_jump(int hold);
+    commit_t record;
+    longint  landing;
+    jump_on             = 1'b0;
+    stall_left          = 1;
+    hold_left           = hold;
+    cover_until         = cycle;
+    excl_until          = cycle + (lead_pix + 2 * width) / 2;
+    landing             = (demand_pos + 7) / 8 * 8;
+    record.when         = cycle + 1;
+    record.restart_line = int'(landing / width);
+    for (int h = 0; h < CACHE_HALVES; h++) record.count[h] = accept_count[h];
+    commits.push_back(record);
+    jumps_done++;
   endfunction
 
   // ==========================================================================
@@ -895,6 +981,9 @@ module tb_scan_ahead;
     latch0_time = cycle + longint'(blank_lines - 2) * line_clocks;
     excl_from = -1;
     excl_until = -2;
+    cover_until = -2;
+    hold_left = 0;
+    jump_on = 1'b0;
     in_frame = 1'b1;
   endtask
 
@@ -903,6 +992,10 @@ module tb_scan_ahead;
 
     // Frame control
     frame_if.flush <= 1'b0;
+    if (!rst_n) begin
+      frame_if.run   <= 1'b0;
+      frame_if.abort <= 1'b0;
+    end
     slice_latch <= 1'b0;
     pose_commit <= 1'b0;
     if (flush_second) begin
@@ -954,6 +1047,7 @@ module tb_scan_ahead;
       resumed[0] = 1'b0;
       resumed[1] = 1'b0;
       excl_until = cycle + stall_req + (lead_pix + 2 * width) / 2;
+      cover_until = excl_until;
       hdr_in_stall = 0;
       stall_req = 0;
     end else if (stall_left > 0) begin
@@ -966,11 +1060,12 @@ module tb_scan_ahead;
     pref_if.hdr_ready <= $urandom_range(99) < hdr_pct;
 
     // Demand quads
+    if (hold_left > 0) hold_left--;
     if (cg_stall > 0) cg_stall--;
-    else if ($urandom_range(999) < 2) cg_stall = $urandom_range(40, 10);
-    demand_if.valid <= in_frame && demand_on && !demand_done && cg_stall == 0
+    else if (demand_pct < 100 && $urandom_range(999) < 2) cg_stall = $urandom_range(40, 10);
+    demand_if.valid <= in_frame && demand_on && !demand_done && cg_stall == 0 && hold_left == 0
         && latched_count > dq_line / SLICE_LINES;
-    demand_if.ready <= $urandom_range(99) < DemandReadyPct;
+    demand_if.ready <= $urandom_range(99) < demand_pct;
     demand_if.data.frame <= frame_if.frame;
     demand_if.data.line <= OUT_Y_W'(dq_line);
     demand_if.data.qx <= OUT_QX_W'(dq_qx);
@@ -1038,6 +1133,7 @@ module tb_scan_ahead;
     string path;
 
     case_name = name;
+    demand_pct = 74;
     case_errors = 0;
     messages = 0;
     frame_lines.delete();
@@ -1046,6 +1142,7 @@ module tb_scan_ahead;
     reset_events.delete();
     commit_events.delete();
     stall_events.delete();
+    jump_events.delete();
     abort_events.delete();
     num_poses = 0;
     path = {cases_dir, "/", name, "/case.txt"};
@@ -1067,6 +1164,7 @@ module tb_scan_ahead;
         "ready": void'($sscanf(line, "ready %d %d", ready_pct, hdr_pct));
         "cap": void'($sscanf(line, "cap %d %d %d", cap_per_10k, cap_min, cap_max));
         "steady": void'($sscanf(line, "steady %d", steady));
+        "demand": void'($sscanf(line, "demand %d", demand_pct));
         "seed": void'($sscanf(line, "seed %d", case_seed));
         "need_lines": void'($sscanf(line, "need_lines %d", need_lines));
         "pose": begin
@@ -1104,20 +1202,38 @@ module tb_scan_ahead;
           frame_lead.push_back(values[3]);
         end
         "commit": begin
-          void'($sscanf(line, "commit %d %d %d", values[0], values[1], values[2]));
-          commit_events.push_back('{values[0], values[1], values[2]});
+          values[3] = 0;
+          values[4] = 0;
+          void'($sscanf(
+              line, "commit %d %d %d %d %d", values[0], values[1], values[2], values[3], values[4]
+          ));
+          commit_events.push_back('{values[0], values[1], values[2], values[3], values[4]});
         end
         "stall": begin
           void'($sscanf(line, "stall %d %d %d", values[0], values[1], values[2]));
-          stall_events.push_back('{values[0], values[1], values[2]});
+          stall_events.push_back('{values[0], values[1], values[2], 0, 0});
+        end
+        "jump": begin
+          void'($sscanf(
+              line,
+              "jump %d %d %d %d %d %d",
+              values[0],
+              values[1],
+              values[2],
+              values[3],
+              values[4],
+              values[5]
+          ));
+          jump_events.push_back('{values[0], values[1], values[2], values[3], values[4], values[5]
+                                });
         end
         "abort": begin
           void'($sscanf(line, "abort %d %d %d", values[0], values[1], values[2]));
-          abort_events.push_back('{values[0], values[1], values[2]});
+          abort_events.push_back('{values[0], values[1], values[2], 0, 0});
         end
         "reset": begin
           void'($sscanf(line, "reset %d %d %d", values[0], values[1], values[2]));
-          reset_events.push_back('{values[0], values[1], values[2]});
+          reset_events.push_back('{values[0], values[1], values[2], 0, 0});
         end
         "end": ;
         default: fail({"unknown key in case file: ", line});
@@ -1228,6 +1344,7 @@ module tb_scan_ahead;
     longint start;
     bit     flushed;
     string  leads;
+    real    demand_bound;
 
     case_errors = 0;
     messages = 0;
@@ -1252,7 +1369,8 @@ module tb_scan_ahead;
     rate_measured = 1'b0;
     prev_hits = -1;
     hdr_stall_max = 0;
-    void'($urandom(case_seed));
+    jumps_done = 0;
+    void'($urandom(case_seed + 7919 * run_seed));
 
     // Configuration
     cfg = '0;
@@ -1327,14 +1445,16 @@ module tb_scan_ahead;
     end
 
     // Rate and lead figures
+    // The sampler takes pixels at the display rate, so a faster demand burst
+    // does not raise the rate the walk must reach
     if (steady != 0 && lead >= 3) begin
+      demand_bound = (demand_rate_max < DisplayRate) ? demand_rate_max : DisplayRate;
       if (!rate_measured) fail("walk rate not measured");
-      else if (walk_rate_min < 2.0 * demand_rate_max) begin
-        fail($sformatf(
-             "walk %.2f pixels per clock is below twice the demand %.2f",
-             walk_rate_min,
-             demand_rate_max
-             ));
+      else if (walk_rate_min < 2.0 * demand_bound) begin
+        fail(
+            $sformatf(
+            "walk %.2f pixels per clock is below twice the demand %.2f", walk_rate_min, demand_bound
+            ));
       end
     end
     if (steady != 0 && lead != 0 && margin_short != 0) begin
@@ -1344,6 +1464,9 @@ module tb_scan_ahead;
            lead_pix - LeadSlack,
            margin_min
            ));
+    end
+    if (jumps_done != jump_events.size()) begin
+      fail($sformatf("%0d of %0d jumps completed", jumps_done, jump_events.size()));
     end
     if (hdr_stall_max > HdrPerStall) begin
       fail($sformatf("%0d header prefetches while the directory held ready low", hdr_stall_max));
@@ -1417,6 +1540,7 @@ module tb_scan_ahead;
     if (!$value$plusargs("cases=%s", cases_dir)) cases_dir = "build/unit/scan_ahead/cases";
     if (!$value$plusargs("only=%s", only)) only = "";
     if (!$value$plusargs("skip=%s", skip)) skip = "";
+    if (!$value$plusargs("seed=%d", run_seed)) run_seed = 0;
     if (!$test$plusargs("nogen")) begin
       status = $system(
           {
