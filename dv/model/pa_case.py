@@ -19,7 +19,9 @@ REPOSITORY = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__f
 DEFAULT_CONTENT = os.path.join(REPOSITORY, 'build', 'content')
 
 PASS_THROUGH = ('disp', 'frames', 'pose', 'commit_lead', 'axi', 'err', 'stall', 'reset',
-                'expect', 'toggle', 'shadow', 'commit_swap')
+                'expect', 'toggle', 'shadow', 'commit_swap', 'amplify')
+EXTRA_REGISTERS = ('PREFETCH',)
+DEFAULT_PREFETCH = 4
 
 
 class CaseError(Exception):
@@ -88,6 +90,32 @@ def parse_warp_options(words):
             index += 2
         else:
             raise CaseError('unknown warp option %r' % key)
+    return options
+
+
+def parse_motion_options(words):
+    options = {'roll': 0.0, 'scale': 1.0, 'shift': (0.0, 0.0), 'persp': (0.0, 0.0), 'roll_step': 0.0,
+               'shift_step': (0.0, 0.0), 'lead': None, 'jitter': (0, 0.0), 'seed': 1}
+    index = 0
+    while index < len(words):
+        key = words[index]
+        if key in ('roll', 'scale', 'roll_step'):
+            options[key] = float(words[index + 1])
+            index += 2
+        elif key in ('shift', 'shift_step', 'persp'):
+            options[key] = (float(words[index + 1]), float(words[index + 2]))
+            index += 3
+        elif key == 'lead':
+            options['lead'] = (int(words[index + 1]), int(words[index + 2]))
+            index += 3
+        elif key == 'jitter':
+            options['jitter'] = (int(words[index + 1]), float(words[index + 2]))
+            index += 3
+        elif key == 'seed':
+            options['seed'] = int(words[index + 1])
+            index += 2
+        else:
+            raise CaseError('unknown motion option %r' % key)
     return options
 
 
@@ -179,6 +207,44 @@ def parse_line(case, key, words):
                                 float(rng.integers(-largest, largest + 1)))
             options['lead'] = int(rng.integers(lead_low, lead_high + 1))
             eye.poses.append(('warp', frame, slice_index, options))
+    elif key == 'motion':
+        # Steady head motion: roll and shift advance by a fixed step per
+        # slice. Each slice may get extra commits jittered about its pose.
+        # Commits of a slice are listed in time order (largest lead first),
+        # because the CPU model commits them in list order.
+        frame_first, frame_last = int(rest[0]), int(rest[1])
+        options = parse_motion_options(rest[2:])
+        rng = np.random.default_rng(options['seed'])
+        slices = -(-case.display[2] // pa_ref.SLICE_LINES)
+        step = 0
+        for frame in range(frame_first, frame_last + 1):
+            for slice_index in range(slices):
+                shift = (options['shift'][0] + step * options['shift_step'][0],
+                         options['shift'][1] + step * options['shift_step'][1])
+                commits = []
+                for extra in range(1 + options['jitter'][0]):
+                    pose = parse_warp_options([])
+                    pose['roll'] = options['roll'] + step * options['roll_step']
+                    pose['scale'] = options['scale']
+                    pose['persp'] = options['persp']
+                    pose['shift'] = shift
+                    if extra:
+                        amplitude = options['jitter'][1]
+                        pose['shift'] = (shift[0] + rng.uniform(-amplitude, amplitude),
+                                         shift[1] + rng.uniform(-amplitude, amplitude))
+                    if options['lead'] is not None:
+                        pose['lead'] = int(rng.integers(options['lead'][0],
+                                                        options['lead'][1] + 1))
+                    commits.append(pose)
+                if options['lead'] is not None:
+                    commits.sort(key=lambda pose: -pose['lead'])
+                    # The first pose is committed while the block is
+                    # programmed, so that no frame starts from the reset pose
+                    if step == 0:
+                        commits[0]['lead'] = None
+                for pose in commits:
+                    eye.poses.append(('warp', frame, slice_index, pose))
+                step += 1
     elif key in ('err_tiles', 'err_hdr'):
         eye.errors.append((key, int(rest[0]), int(rest[1]), rest[2], int(rest[3]), int(rest[4])))
     else:
@@ -303,6 +369,7 @@ def build_eye(case, eye, content_directory, rng):
     }
     for name in pa_ref.SHADOW_REGISTERS:
         registers.setdefault(name, 0)
+    registers['PREFETCH'] = DEFAULT_PREFETCH
     for layer_index, quad_x, line, quads, lines, _ in eye.layers:
         base = layer_base + (layer_index - 1) * layer_stride * vact
         prefix = 'LAYER%d_' % layer_index
@@ -338,8 +405,8 @@ def build_eye(case, eye, content_directory, rng):
         lines.append('pose %d %d %d %s %d' % (eye.eye, frame, slice_index,
                                               ' '.join(str(value) for value in pose), tag))
         if options['lead'] is not None:
-            lines.append('commit_lead %d %d %d %d' % (eye.eye, frame, slice_index,
-                                                      options['lead']))
+            lines.append('commit_lead %d %d %d %d %d' % (eye.eye, frame, slice_index,
+                                                         options['lead'], tag))
         tag += 1
 
     _, failed = pa_ref.decode_eye_buffer(memory, eb_base, hdr_base, width, height)
@@ -361,7 +428,7 @@ def build_case(description_path, output_directory, content_directory=DEFAULT_CON
         memory, registers, lines, statistics = build_eye(case, eye, content_directory, rng)
         memory.write_hex(os.path.join(output_directory, 'mem_eye%d.hex' % eye.eye))
         text.append('eye %d en %d' % (eye.eye, case.enables.get(eye.eye, 1)))
-        for name in pa_ref.SHADOW_REGISTERS:
+        for name in pa_ref.SHADOW_REGISTERS + EXTRA_REGISTERS:
             text.append('eye %d reg %s %08x' % (eye.eye, name, registers[name]))
         text.extend(lines)
         summary.append('eye %d: %s content, %d const, %d residual, %d raw, %d error tiles' % (

@@ -16,6 +16,8 @@ import pa_ref
 AMBIGUOUS_SWAP_CLOCKS = 2
 ACCURACY_SHARE        = 0.999
 ACCURACY_MAX_ERROR    = 2
+TILE_READ_IDS         = 48
+DEFAULT_PREFETCH      = 4
 
 
 class CompareError(Exception):
@@ -38,6 +40,7 @@ class Case:
         self.resets = []
         self.shadow = {0: {}, 1: {}}
         self.swap_lead = {0: {}, 1: {}}
+        self.amplify_limit = None
         with open(path) as handle:
             for number, raw in enumerate(handle, 1):
                 words = raw.split('#')[0].split()
@@ -79,6 +82,8 @@ class Case:
             self.shadow[eye].setdefault(frame, {})[words[3]] = int(words[4], 16)
         elif key == 'commit_swap':
             self.swap_lead[int(words[1])][int(words[2])] = int(words[3])
+        elif key == 'amplify':
+            self.amplify_limit = float(words[1])
 
     @property
     def output_width(self):
@@ -175,6 +180,29 @@ def read_bytes(path):
     return table
 
 
+def read_counters(path):
+    table = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for raw in handle:
+                words = raw.split()
+                if len(words) >= 3:
+                    table[(int(words[0]), words[1])] = int(words[2])
+    return table
+
+
+def read_reads(path):
+    """Accepted reads as an array of (frame, line, column, id, address, beats)."""
+    rows = []
+    if os.path.exists(path):
+        with open(path) as handle:
+            for raw in handle:
+                words = raw.split()
+                if len(words) >= 8 and words[7] == '1' and int(words[2]) > -100000:
+                    rows.append([int(word) for word in words[1:7]])
+    return np.array(rows, dtype=np.int64).reshape(-1, 6)
+
+
 def read_frame(path, case):
     with open(path) as handle:
         lines = [line.strip() for line in handle if line.strip()]
@@ -239,19 +267,125 @@ def check_accuracy(got, expected):
 
 
 # ------------------------------------------------------------------------------
+# Footprint, amplification and lead
+# ------------------------------------------------------------------------------
+
+def tile_first_use(source, settings, poses, output_width, lines):
+    """First output pixel (raster index) at which each tile is read, -1 if never.
+
+    A tile is read when one of the four texels of the bilinear footprint of
+    any channel of an in-range pixel lies in it, after the clamp. In border
+    mode a texel outside the image reads no tile.
+    """
+    tile_rows, tiles_per_row = settings.height // 8, settings.width // 8
+    pixels = output_width * lines
+    first = np.full(tile_rows * tiles_per_row, -1, dtype=np.int64)
+    for slice_index in range(-(-lines // pa_ref.SLICE_LINES)):
+        top = slice_index * pa_ref.SLICE_LINES
+        count = min(pa_ref.SLICE_LINES, lines - top)
+        y, x = np.mgrid[top:top + count, 0:output_width]
+        coordinates, outside = pa_ref.map_coordinates(
+            poses[slice_index], x, y, source.mesh, settings.cell_width, settings.cell_height)
+        inside = ~outside
+        index = (y * output_width + x)[inside]
+        keys = []
+        for channel in range(3):
+            column0 = coordinates[..., 2 * channel][inside] >> 6
+            row0 = coordinates[..., 2 * channel + 1][inside] >> 6
+            for step_y in (0, 1):
+                for step_x in (0, 1):
+                    column = column0 + step_x
+                    row = row0 + step_y
+                    keep = np.ones(column.shape, dtype=bool)
+                    if settings.border_mode:
+                        keep = ((column >= 0) & (column < settings.width) &
+                                (row >= 0) & (row < settings.height))
+                    column = np.clip(column, 0, settings.width - 1)
+                    row = np.clip(row, 0, settings.height - 1)
+                    tile = (row >> 3) * tiles_per_row + (column >> 3)
+                    keys.append(tile[keep] * pixels + index[keep])
+        if not keys:
+            continue
+        keys = np.sort(np.concatenate(keys))
+        tiles = keys // pixels
+        starts = np.ones(len(tiles), dtype=bool)
+        starts[1:] = tiles[1:] != tiles[:-1]
+        tiles, uses = tiles[starts], keys[starts] % pixels
+        fresh = first[tiles] < 0
+        first[tiles[fresh]] = uses[fresh]
+    return first.reshape(tile_rows, tiles_per_row)
+
+
+def stored_bytes(memory, settings, footprint):
+    """Stored size of the tiles in footprint: 32 bytes per sector."""
+    tiles_per_row = settings.width // 8
+    area = memory.read(settings.hdr_base,
+                       pa_ref.header_area_bytes(settings.width, settings.height))
+    rows, columns = np.nonzero(footprint)
+    sectors_per_row = -(-tiles_per_row // 8)
+    sector = sectors_per_row * (rows // 4) + columns // 8
+    offset = 8 * (rows % 4) + (columns % 8)
+    headers = np.asarray(area, dtype=np.int64)[sector * pa_ref.SECTOR_BYTES + offset]
+    return int(pa_ref.SECTOR_BYTES * np.sum((headers & 7) + 1))
+
+
+def prefetch_lead(reads, frame, first_use, settings, output_width, target):
+    """Lead of the tile reads over the panel position, in output pixels.
+
+    Every first read of a tile that the frame uses is placed at its first use,
+    and the frontier is the furthest first use read so far. The lead at a read
+    is the frontier minus the panel position of that clock, and it is taken
+    from the first read at which it reached target. Refetches and reads of
+    tiles that the frame never uses show nothing about the walk and are left
+    out. Returns (reads used, smallest lead, its panel line, smallest slack)
+    or None.
+    """
+    rows = reads[(reads[:, 0] == frame) & (reads[:, 3] < TILE_READ_IDS)]
+    if not len(rows):
+        return None
+    tiles_per_row = settings.width // 8
+    slot = (rows[:, 4] - settings.eb_base) // pa_ref.SLOT_BYTES
+    valid = (slot >= 0) & (slot < first_use.size)
+    rows, slot = rows[valid], slot[valid]
+    flat = first_use.reshape(-1)
+    _, first_read = np.unique(slot, return_index=True)
+    once = np.zeros(len(slot), dtype=bool)
+    once[first_read] = True
+    use = flat[slot]
+    keep = once & (use >= 0)
+    rows, use = rows[keep], use[keep]
+    if not len(rows):
+        return None
+    line, column = rows[:, 1], rows[:, 2]
+    hact = output_width // 4
+    panel = np.where(column < hact, line * output_width + 4 * column, (line + 1) * output_width)
+    frontier = np.maximum.accumulate(use)
+    lead = frontier - panel
+    reached = np.nonzero(lead >= target)[0]
+    if not len(reached):
+        return len(rows), int(lead.max()), None, int((use - panel).min())
+    start = reached[0]
+    smallest = start + int(np.argmin(lead[start:]))
+    return (len(rows), int(lead[smallest]), int(line[smallest]),
+            int((use[start:] - panel[start:]).min()))
+
+
+# ------------------------------------------------------------------------------
 # Main
 # ------------------------------------------------------------------------------
 
 class Comparer:
-    def __init__(self, case_directory, dump_directory, max_amplification=None):
+    def __init__(self, case_directory, dump_directory, max_amplification=None, traffic=True):
         self.case = Case(os.path.join(case_directory, 'case.txt'))
         self.case_directory = case_directory
         self.dump_directory = dump_directory
         self.max_amplification = max_amplification
+        self.with_traffic = traffic
         self.memories = {}
         self.sources = {}
         self.passed = 0
         self.failed = 0
+        self.figures = {}
 
     def memory(self, eye):
         if eye not in self.memories:
@@ -293,7 +427,7 @@ class Comparer:
             poses.append(allowed[tag])
         return poses
 
-    def run_expect(self, eye, frame, check, slices_table, byte_table):
+    def run_expect(self, eye, frame, check, tables):
         case = self.case
         if check == 'aborted':
             self.report(eye, frame, check, None, 'stream timing only, checked by the testbench')
@@ -307,7 +441,7 @@ class Comparer:
             return
         try:
             got = read_frame(path, case)
-            poses = self.slice_poses(eye, frame, slices_table)
+            poses = self.slice_poses(eye, frame, tables['slices'])
         except CompareError as error:
             self.report(eye, frame, check, False, str(error))
             return
@@ -327,37 +461,105 @@ class Comparer:
                 passed, detail = check_underflow(got, expected, settings.fallback_color)
             else:
                 passed, detail = check_accuracy(got, expected)
-            outcomes.append((passed, detail, footprint))
+            outcomes.append((passed, detail, footprint, registers))
             if passed:
                 break
-        passed, detail, footprint = outcomes[-1]
+        passed, detail, footprint, registers = outcomes[-1]
         if len(candidates) > 1:
             detail += ' (shadow set %d of %d allowed)' % (len(outcomes), len(candidates))
         self.report(eye, frame, check, passed, detail)
-        if check != 'underflow':
-            self.amplification(eye, frame, footprint, byte_table)
+        self.figures.setdefault(eye, []).append('f%d %s' % (frame, 'ok' if passed else 'FAIL'))
+        if check != 'underflow' and self.with_traffic:
+            self.traffic(eye, frame, registers, poses, footprint, tables)
 
-    def amplification(self, eye, frame, footprint, byte_table):
+    def traffic(self, eye, frame, registers, poses, footprint, tables):
+        case = self.case
+        settings = pa_ref.EyeSettings(registers)
+        source = self.source(eye, settings, case.error_ranges(eye, frame))
+        first_use = tile_first_use(source, settings, poses, case.output_width, case.lines)
+        if not np.array_equal(first_use >= 0, footprint):
+            self.report(eye, frame, 'footprint', False,
+                        'first-use map and model footprint disagree on %d tiles' % int(
+                            np.count_nonzero((first_use >= 0) != footprint)))
+        footprint_bytes = stored_bytes(self.memory(eye), settings, footprint)
+        tiles = int(np.count_nonzero(footprint))
+
+        # Port figure, from the reads accepted by the memory model in the frame
+        byte_table = tables['bytes']
         tile_bytes = byte_table.get((frame, 'tile'))
         if tile_bytes is None:
+            self.report(eye, frame, 'amplify', False, 'no byte count of the frame in the dump')
+        else:
+            header_bytes = byte_table.get((frame, 'header'), 0)
+            ratio = (tile_bytes + header_bytes) / footprint_bytes if footprint_bytes else 0.0
+            limit = case.amplify_limit if self.max_amplification is None else \
+                self.max_amplification
+            passed = None if limit is None else ratio <= limit
+            self.report(eye, frame, 'amplify', passed,
+                        'port: tile %d + header %d bytes over %d tiles stored in %d bytes = %.4f%s'
+                        % (tile_bytes, header_bytes, tiles, footprint_bytes, ratio,
+                           '' if limit is None else ' (limit %.2f)' % limit))
+            self.figures.setdefault(eye, []).append('amp %.3f' % ratio)
+
+        # Counter figure, read by the CPU model at line 2 of the next frame, so
+        # it holds the first blanking lines of the next frame as well
+        counters = tables['counters']
+        beats = counters.get((frame, 'TILE_BEATS'))
+        sectors = counters.get((frame, 'HDR_READS'))
+        if beats is None or sectors is None:
+            self.report(eye, frame, 'counters', False, 'TILE_BEATS or HDR_READS not read back')
+        elif footprint_bytes:
+            ratio = pa_ref.SECTOR_BYTES * (beats + sectors) / footprint_bytes
+            self.report(eye, frame, 'counters', None,
+                        'TILE_BEATS %d, HDR_READS %d, amplification %.4f (to line 2 of the '
+                        'next frame), PREFETCH_FILLS %d, PF_LATE %d' % (
+                            beats, sectors, ratio, counters.get((frame, 'PREFETCH_FILLS'), 0),
+                            counters.get((frame, 'PF_LATE'), 0)))
+
+        # Lead, from the tile read addresses against the panel position
+        prefetch = registers.get('PREFETCH', DEFAULT_PREFETCH) & 0xF
+        target = max(2048, prefetch * case.output_width)
+        result = prefetch_lead(tables['reads'], frame, first_use, settings, case.output_width,
+                               target)
+        if result is None:
+            self.report(eye, frame, 'lead', False, 'no tile read of the frame in the read log')
             return
-        header_bytes = byte_table.get((frame, 'header'), 0)
-        footprint_bytes = pa_ref.SLOT_BYTES * int(np.count_nonzero(footprint))
-        ratio = (tile_bytes + header_bytes) / footprint_bytes if footprint_bytes else float('inf')
-        detail = 'tile %d + header %d bytes over footprint %d bytes = %.4f' % (
-            tile_bytes, header_bytes, footprint_bytes, ratio)
-        passed = None if self.max_amplification is None else ratio <= self.max_amplification
-        self.report(eye, frame, 'amplify', passed, detail)
+        count, lead, line, slack = result
+        width = case.output_width
+        if line is None:
+            detail = ('never reached %d pixels over the panel, largest %d (%.2f lines), '
+                      'from %d first reads' % (target, lead, lead / width, count))
+            self.figures.setdefault(eye, []).append('lead <%d' % target)
+        else:
+            detail = ('smallest %d pixels (%.2f lines) at panel line %d after first reaching %d, '
+                      'smallest slack %d pixels, from %d first reads' % (
+                          lead, lead / width, line, target, slack, count))
+            self.figures.setdefault(eye, []).append('lead %.2f' % (lead / width))
+        self.report(eye, frame, 'lead', None, detail)
+
+    def underflow_figures(self, eye, counters):
+        frames = sorted({frame for frame, name in counters if name == 'UNDERFLOWS'})
+        counts = [counters[(frame, 'UNDERFLOWS')] for frame in frames]
+        return 'underflows %s' % '/'.join(str(count) for count in counts)
 
     def run(self):
         for eye in (0, 1):
-            slices_table = read_slices(os.path.join(self.dump_directory, 'eye%d_slices.txt' % eye))
-            byte_table = read_bytes(os.path.join(self.dump_directory, 'eye%d_bytes.txt' % eye))
+            tables = {
+                'slices': read_slices(os.path.join(self.dump_directory, 'eye%d_slices.txt' % eye)),
+                'bytes': read_bytes(os.path.join(self.dump_directory, 'eye%d_bytes.txt' % eye)),
+                'counters': read_counters(
+                    os.path.join(self.dump_directory, 'eye%d_counters.txt' % eye)),
+                'reads': read_reads(os.path.join(self.dump_directory, 'eye%d_reads.txt' % eye)),
+            }
             for expect_eye, frame, check in self.case.expects:
                 if expect_eye == eye:
-                    self.run_expect(eye, frame, check, slices_table, byte_table)
+                    self.run_expect(eye, frame, check, tables)
+            if eye in self.figures:
+                self.figures[eye].insert(0, self.underflow_figures(eye, tables['counters']))
         if not self.case.expects:
             self.report(0, 0, 'expect', False, 'the case lists no expected frames')
+        print('figures: %s' % '; '.join('eye %d %s' % (eye, ', '.join(items))
+                                        for eye, items in sorted(self.figures.items())))
         print('compare: %d passed, %d failed' % (self.passed, self.failed))
         return 1 if self.failed else 0
 
@@ -368,11 +570,15 @@ def main(argv=None):
     parser.add_argument('outdir')
     parser.add_argument('--max-amplification', type=float, default=None,
                         help='fail a frame whose fetch amplification exceeds this ratio')
+    parser.add_argument('--no-traffic', action='store_true',
+                        help='skip amplification, counters and lead, for dumps written '
+                             'without a simulation')
     parser.add_argument('--write-expected', action='store_true',
                         help='write expected_eye<E>_frame<F>.hex next to the dumps')
     arguments = parser.parse_args(argv)
     try:
-        comparer = Comparer(arguments.case_dir, arguments.outdir, arguments.max_amplification)
+        comparer = Comparer(arguments.case_dir, arguments.outdir, arguments.max_amplification,
+                            not arguments.no_traffic)
         if arguments.write_expected:
             write_expected(comparer, arguments.outdir)
         return comparer.run()

@@ -4,6 +4,7 @@
 # ==============================================================================
 
 import argparse
+import fcntl
 import os
 import shutil
 import subprocess
@@ -71,13 +72,36 @@ def content_path(directory, name, width, height):
     return os.path.join(directory, '%s_%dx%d.rgb10a2' % (name, width, height))
 
 
+def write_atomic(path, array):
+    temporary = '%s.%d.tmp' % (path, os.getpid())
+    array.tofile(temporary)
+    os.replace(temporary, path)
+
+
 def write_content(directory, name, width, height):
     os.makedirs(directory, exist_ok=True)
     rgb48 = generate_rgb48(name, width, height)
     base = os.path.join(directory, '%s_%dx%d' % (name, width, height))
-    rgb48.tofile(base + '.rgb48')
-    rgb10_to_words(rgb48_to_rgb10(rgb48)).tofile(base + '.rgb10a2')
+    write_atomic(base + '.rgb48', rgb48)
+    write_atomic(base + '.rgb10a2', rgb10_to_words(rgb48_to_rgb10(rgb48)))
     return base + '.rgb10a2'
+
+
+def ensure_content(directory, name, width, height):
+    """Generates a content file once, however many cases ask for it at a time.
+
+    Cases run side by side, so the file is generated under an exclusive lock
+    and renamed into place whole. A reader never sees a partly written file.
+    """
+    path = content_path(directory, name, width, height)
+    if os.path.exists(path):
+        return path
+    os.makedirs(directory, exist_ok=True)
+    with open(os.path.join(directory, '.content.lock'), 'w') as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if not os.path.exists(path):
+            write_content(directory, name, width, height)
+    return path
 
 
 def load_content(directory, name, width, height, generate=True):
@@ -86,7 +110,7 @@ def load_content(directory, name, width, height, generate=True):
     if not os.path.exists(path):
         if not generate:
             raise ContentError('missing content file %s' % path)
-        write_content(directory, name, width, height)
+        ensure_content(directory, name, width, height)
     words = np.fromfile(path, dtype='<u4')
     if words.size != width * height:
         raise ContentError('content file %s has %d pixels, expected %d' % (

@@ -682,22 +682,36 @@ def blend_layer(color, layer_rgb, layer_alpha):
                       ((color * (1024 - alpha[..., None]) + 512) >> 10))
 
 
-def read_layer_rows(memory, layer, first_line, line_count, error_ranges=()):
-    """Layer pixels of output lines [first_line, first_line + line_count)."""
-    width = 4 * layer['quads']
+LAYER_PIECE_QUADS = 256
+
+
+def read_layer_rows(memory, layer, first_line, line_count, error_ranges=(), output_width=None):
+    """Layer pixels of output lines [first_line, first_line + line_count).
+
+    Only the quads left of the output's right edge are read. A failed beat
+    makes its piece of up to 256 quads transparent, from the row's first
+    quad on.
+    """
+    quads = layer['quads']
+    if output_width is not None:
+        quads = max(0, min(quads, output_width // 4 - layer['quad_x']))
+    width = 4 * quads
     rgb = np.zeros((line_count, width, 3), dtype=np.int64)
     alpha = np.zeros((line_count, width), dtype=np.int64)
     covered = np.zeros(line_count, dtype=bool)
+    if quads == 0:
+        return rgb, alpha, covered
     for index in range(line_count):
         row = first_line + index - layer['line']
         if row < 0 or row >= layer['lines']:
             continue
         covered[index] = True
         address = layer['base'] + row * layer['stride']
-        length = 32 * layer['quads']
-        if range_overlaps(error_ranges, address, address + length):
-            continue
-        words = np.frombuffer(memory.read(address, length).tobytes(), dtype='<u8')
+        words = np.frombuffer(memory.read(address, 32 * quads).tobytes(), dtype='<u8').copy()
+        for piece in range(0, quads, LAYER_PIECE_QUADS):
+            stop = min(quads, piece + LAYER_PIECE_QUADS)
+            if range_overlaps(error_ranges, address + 32 * piece, address + 32 * stop):
+                words[4 * piece:4 * stop] = 0
         rgb[index, :, 0] = words & 0x3FF
         rgb[index, :, 1] = (words >> 16) & 0x3FF
         rgb[index, :, 2] = (words >> 32) & 0x3FF
@@ -754,7 +768,7 @@ def render_lines(source, settings, pose, first_line, line_count, output_width,
     color = filtered.copy()
     for layer in settings.layers:
         rgb, alpha, covered = read_layer_rows(memory, layer, first_line, line_count,
-                                              error_ranges)
+                                              error_ranges, output_width)
         start = 4 * layer['quad_x']
         stop = min(output_width, start + rgb.shape[1])
         if stop <= start:

@@ -561,6 +561,146 @@ def layers_in_frame():
           'rows next to a failed layer row must keep the layer')
 
 
+def pixel_composite(image, layers, memory, failed_rows, dither_mode, lines, width):
+    """Per-pixel loop over the blend and dither rules, identity pose."""
+    output = np.zeros((lines, width, 3), dtype=np.int64)
+    for y in range(lines):
+        for x in range(width):
+            color = [16 * int(image[y, x, channel]) for channel in range(3)]
+            for layer in layers:
+                first_x = 4 * layer['quad_x']
+                row = y - layer['line']
+                if not (first_x <= x < first_x + 4 * layer['quads'] and
+                        0 <= row < layer['lines']):
+                    continue
+                if (layer['index'], row) in failed_rows:
+                    red = green = blue = alpha = 0
+                else:
+                    word = int(np.frombuffer(memory.read(
+                        layer['base'] + row * layer['stride'] + 8 * (x - first_x), 8).tobytes(),
+                        dtype='<u8')[0])
+                    red, green, blue = word & 0x3FF, (word >> 16) & 0x3FF, (word >> 32) & 0x3FF
+                    alpha = (word >> 48) & 0x3FF
+                prime = alpha + alpha // 512
+                for channel, value in enumerate((red, green, blue)):
+                    color[channel] = min(16383, 16 * value +
+                                         (color[channel] * (1024 - prime) + 512) // 1024)
+            bayer = int(pa_ref.BAYER[y % 4][x % 4])
+            for channel in range(3):
+                if dither_mode == 1:
+                    output[y, x, channel] = 4 * min(255, (color[channel] + 4 * bayer) // 64)
+                elif dither_mode == 2:
+                    output[y, x, channel] = 16 * min(63, (color[channel] + 16 * bayer) // 256)
+                else:
+                    output[y, x, channel] = min(1023, (color[channel] + bayer) // 16)
+    return output
+
+
+@test
+def layers_at_edges_and_bounds():
+    size = 32
+    rng = np.random.default_rng(73)
+    image = rng.integers(0, 1024, (size, size, 3))
+    memory, registers, _ = build_memory(image)
+    stride = 0x400
+    placements = [
+        # (quad x, line, quads, lines) per case, three layers each
+        ((0, 0, 1, 1), (7, 31, 1, 1), (0, 12, 8, 2)),
+        ((7, 0, 1, 32), (0, 31, 8, 1), (3, 15, 2, 2)),
+        ((2, 4, 0, 10), (2, 4, 3, 0), (2, 40, 3, 5)),
+        ((9, 4, 2, 10), (5, 28, 3, 10), (6, 3, 4, 6)),
+        ((1, 2, 5, 20), (2, 5, 5, 20), (0, 0, 8, 32)),
+    ]
+    for case_index, placement in enumerate(placements):
+        case_registers = dict(registers)
+        layers = []
+        for index, (quad_x, line, quads, lines) in enumerate(placement, 1):
+            base = 0x200000 + index * 0x20000
+            for row in range(max(lines, 1)):
+                words = rng.integers(0, 1 << 62, 4 * max(quads, 1), dtype=np.uint64)
+                alpha = rng.integers(0, 1024, len(words)).astype(np.uint64)
+                alpha[rng.random(len(words)) < 0.3] = 1023
+                alpha[rng.random(len(words)) < 0.2] = 0
+                words = (words & ~np.uint64(0x3FF << 48)) | (alpha << np.uint64(48))
+                memory.write(base + row * stride, np.frombuffer(words.astype('<u8').tobytes(),
+                                                                 dtype=np.uint8))
+            prefix = 'LAYER%d_' % index
+            case_registers.update({prefix + 'CTRL': 1, prefix + 'BASE_LO': base,
+                                   prefix + 'STRIDE': stride,
+                                   prefix + 'POS': quad_x | (line << 16),
+                                   prefix + 'SIZE': quads | (lines << 16)})
+            layers.append({'index': index, 'base': base, 'stride': stride, 'quad_x': quad_x,
+                           'line': line, 'quads': quads, 'lines': lines})
+        dither_mode = case_index % 3
+        case_registers['DITHER'] = dither_mode
+        failed = set()
+        ranges = []
+        if case_index == 3:
+            # A failed beat in the part of a row right of the output is never read
+            ranges = [(layers[2]['base'] + 2 * stride + 64, layers[2]['base'] + 2 * stride + 96)]
+        if case_index == 4:
+            # One failed beat in a row of each of layers 1 and 3
+            failed = {(1, 6), (3, 17)}
+            ranges = [(layers[0]['base'] + 6 * stride + 64, layers[0]['base'] + 6 * stride + 96),
+                      (layers[2]['base'] + 17 * stride + 224,
+                       layers[2]['base'] + 17 * stride + 256)]
+        output, _ = pa_ref.render_frame(memory, case_registers, [pa_ref.IDENTITY_POSE], size,
+                                        size, tuple(ranges))
+        expected = pixel_composite(image, layers, memory, failed, dither_mode, size, size)
+        if not np.array_equal(output, expected):
+            difference = np.argwhere(np.any(output != expected, axis=-1))[0]
+            raise AssertionError('layer case %d differs first at line %d pixel %d' % (
+                case_index, difference[0], difference[1]))
+    return '%d placements' % len(placements)
+
+
+@test
+def layer_row_pieces():
+    width, lines = 1200, 8
+    rng = np.random.default_rng(79)
+    image = rng.integers(0, 1024, (lines, width, 3))
+    memory, registers, _ = build_memory(image)
+    base, stride = 0x400000, 0x4000
+    opaque = np.uint64(1023) << np.uint64(48)
+    for row in range(2):
+        words = np.full(1200, np.uint64(700) | opaque, dtype=np.uint64)
+        memory.write(base + row * stride, np.frombuffer(words.astype('<u8').tobytes(),
+                                                        dtype=np.uint8))
+    registers.update({'LAYER1_CTRL': 1, 'LAYER1_BASE_LO': base, 'LAYER1_STRIDE': stride,
+                      'LAYER1_POS': 0, 'LAYER1_SIZE': 300 | (2 << 16)})
+    failed_beat = ((base + 32 * 260, base + 32 * 261),)
+    output, _ = pa_ref.render_frame(memory, registers, [pa_ref.IDENTITY_POSE], width, lines,
+                                    failed_beat)
+    check(np.all(output[0, :1024, 0] == 700), 'piece before the failed one must keep the layer')
+    check(np.array_equal(output[0, 1024:], image[0, 1024:]),
+          'piece with the failed beat must be transparent')
+    check(np.all(output[1, :, 0] == 700), 'next row must keep the layer')
+
+
+@test
+def layer_disable_and_order():
+    size = 16
+    image = np.full((size, size, 3), 300, dtype=np.int64)
+    memory, registers, _ = build_memory(image)
+    opaque = np.uint64(1023) << np.uint64(48)
+    for index, value in ((1, 100), (2, 200)):
+        words = np.full(4, np.uint64(value) | (np.uint64(value) << np.uint64(16)) |
+                        (np.uint64(value) << np.uint64(32)) | opaque, dtype=np.uint64)
+        memory.write(0x100000 * index, np.frombuffer(words.astype('<u8').tobytes(),
+                                                     dtype=np.uint8))
+        registers.update({'LAYER%d_BASE_LO' % index: 0x100000 * index,
+                          'LAYER%d_STRIDE' % index: 0, 'LAYER%d_POS' % index: 1 | (2 << 16),
+                          'LAYER%d_SIZE' % index: 1 | (1 << 16), 'LAYER%d_CTRL' % index: 1})
+    output, _ = pa_ref.render_frame(memory, registers, [pa_ref.IDENTITY_POSE], size, size)
+    check(np.all(output[2, 4:8] == 200), 'layer 2 must lie above layer 1')
+    registers['LAYER2_CTRL'] = 2
+    output, _ = pa_ref.render_frame(memory, registers, [pa_ref.IDENTITY_POSE], size, size)
+    check(np.all(output[2, 4:8] == 100), 'LAYER2_CTRL bit 0 clear must disable the layer')
+    registers['LAYER1_CTRL'] = 0
+    output, _ = pa_ref.render_frame(memory, registers, [pa_ref.IDENTITY_POSE], size, size)
+    check(np.all(output == 300), 'no layer enabled must leave the eye buffer')
+
+
 # ------------------------------------------------------------------------------
 # Footprint and file formats
 # ------------------------------------------------------------------------------
@@ -659,7 +799,7 @@ def write_dumps(comparer, directory, slices, mutate=None):
 
 def run_compare(case_directory, dump_directory):
     result = subprocess.run([sys.executable, os.path.join(os.path.dirname(__file__), 'pa_compare.py'),
-                             case_directory, dump_directory],
+                             case_directory, dump_directory, '--no-traffic'],
                             stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     return result.returncode, result.stdout
 

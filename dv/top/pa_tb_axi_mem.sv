@@ -2,8 +2,73 @@
 // pa_tb_axi_mem.sv : AXI4 read subordinate model of one eye
 // ============================================================================
 
+// ============================================================================
+// Memory contents and per-client counts shared with the CPU model
+// ============================================================================
+
+package pa_tb_mem_pkg;
+  import pa_tb_pkg::*;
+
+  localparam int MEM_WORDS = 2 ** MEM_WORD_BITS;
+  localparam longint MEM_BYTES = longint'(MEM_WORDS) * 32;
+
+  logic [255:0] mem_eye0[MEM_WORDS];
+  logic [255:0] mem_eye1[MEM_WORDS];
+
+  // Counts since the last core reset, per eye and client
+  longint mem_reads[EYES][CLIENTS];
+  longint mem_beats[EYES][CLIENTS];
+  longint mem_failed_reads[EYES][CLIENTS];
+  longint mem_failed_beats[EYES][CLIENTS];
+  int mem_pending[EYES];
+  longint mem_busy_ps[EYES];
+
+  // Start address and frame of every failed mesh and layer read
+  longint mem_failed_mesh[EYES][$];
+  int mem_failed_mesh_frame[EYES][$];
+  longint mem_failed_layer[EYES][$];
+  int mem_failed_layer_frame[EYES][$];
+
+  function automatic logic [255:0] mem_word(int eye, longint address);
+    longint word = address >> 5;
+    if (address < 0 || address >= MEM_BYTES) return '0;
+    return eye == 0 ? mem_eye0[word[MEM_WORD_BITS-1:0]] : mem_eye1[word[MEM_WORD_BITS-1:0]];
+  endfunction
+
+  function automatic byte unsigned mem_byte(int eye, longint address);
+    logic [255:0] word = mem_word(eye, address & ~longint'(31));
+    return word[8*(address&31)+:8];
+  endfunction
+
+  // Response kind that the model gives a beat: 0 none, 1 SLVERR, 2 DECERR
+  function automatic int mem_injected(int eye, longint address, int frame);
+    foreach (tb_case.eye[eye].errs[i]) begin
+      pa_tb_err err = tb_case.eye[eye].errs[i];
+      if (address >= err.lo && address < err.hi && frame >= err.first_frame &&
+          frame <= err.last_frame)
+        return err.decerr ? 2 : 1;
+    end
+    if (address < 0 || address >= MEM_BYTES) return 2;
+    return 0;
+  endfunction
+
+  function automatic bit mem_range_fails(int eye, longint low, longint high, int frame);
+    for (longint address = low & ~longint'(31); address < high; address += 32) begin
+      if (mem_injected(eye, address, frame) != 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // No read outstanding and no address offered for at least the given time
+  function automatic bit mem_quiet(int eye, longint span_ps);
+    return mem_pending[eye] == 0 && now_ps() - mem_busy_ps[eye] >= span_ps;
+  endfunction
+
+endpackage
+
 module pa_tb_axi_mem
   import pa_tb_pkg::*;
+  import pa_tb_mem_pkg::*;
 #(
     parameter int EYE = 0
 ) (
@@ -28,9 +93,6 @@ module pa_tb_axi_mem
     output logic         rlast
 );
 
-  localparam int MEM_WORDS = 2 ** MEM_WORD_BITS;
-  localparam longint MEM_BYTES = longint'(MEM_WORDS) * 32;
-
   typedef enum logic [1:0] {
     RESP_OKAY   = 2'b00,
     RESP_EXOKAY = 2'b01,
@@ -45,10 +107,9 @@ module pa_tb_axi_mem
     int sent;
     longint ready_ps;
     int frame;
+    bit failed;
     resp_e resp[16];
   endclass
-
-  logic [255:0] mem[MEM_WORDS];
 
   pa_tb_read pending[$];
   pa_tb_read current;
@@ -69,6 +130,20 @@ module pa_tb_axi_mem
   logic [7:0] ar_len_q;
   logic beat_out;
 
+  task automatic clear_counts();
+    for (int client = 0; client < CLIENTS; client++) begin
+      mem_reads[EYE][client] = 0;
+      mem_beats[EYE][client] = 0;
+      mem_failed_reads[EYE][client] = 0;
+      mem_failed_beats[EYE][client] = 0;
+    end
+    mem_pending[EYE] = 0;
+    mem_failed_mesh[EYE].delete();
+    mem_failed_mesh_frame[EYE].delete();
+    mem_failed_layer[EYE].delete();
+    mem_failed_layer_frame[EYE].delete();
+  endtask
+
   initial begin
     string path;
     arready = 1'b0;
@@ -87,6 +162,8 @@ module pa_tb_axi_mem
     current = null;
     stall_until_ps = 0;
     foreach (id_busy[i]) id_busy[i] = 1'b0;
+    clear_counts();
+    mem_busy_ps[EYE] = 0;
 
     wait (case_loaded);
     cfg = tb_case.eye[EYE];
@@ -95,7 +172,8 @@ module pa_tb_axi_mem
     if (!$value$plusargs("r_idle_pct=%d", r_idle_pct)) r_idle_pct = 0;
     if (!$value$plusargs("exokay_pct=%d", exokay_pct)) exokay_pct = 0;
     path = $sformatf("%s/mem_eye%0d.hex", case_dir, EYE);
-    $readmemh(path, mem);
+    if (EYE == 0) $readmemh(path, mem_eye0);
+    else $readmemh(path, mem_eye1);
     tb_note($sformatf(
             "eye %0d memory loaded from %s, latency %0d to %0d ns, reorder %0b, %s",
             EYE,
@@ -116,12 +194,11 @@ module pa_tb_axi_mem
   endfunction
 
   function automatic resp_e beat_resp(longint address, int frame);
-    foreach (cfg.errs[i]) begin
-      if (address >= cfg.errs[i].lo && address < cfg.errs[i].hi &&
-          frame >= cfg.errs[i].first_frame && frame <= cfg.errs[i].last_frame)
-        return cfg.errs[i].decerr ? RESP_DECERR : RESP_SLVERR;
-    end
-    if (!in_memory(address)) return RESP_DECERR;
+    case (mem_injected(EYE, address, frame))
+      1: return RESP_SLVERR;
+      2: return RESP_DECERR;
+      default: ;
+    endcase
     if (exokay_pct > 0 && rng.chance(exokay_pct)) return RESP_EXOKAY;
     return RESP_OKAY;
   endfunction
@@ -176,6 +253,7 @@ module pa_tb_axi_mem
     read.address = longint'(araddr);
     read.beats = int'(arlen) + 1;
     read.sent = 0;
+    read.failed = 1'b0;
     read.frame = disp_frame < 0 ? 0 : disp_frame;
     latency_ps = rng.range(cfg.latency_min_ns * 1000, cfg.latency_max_ns * 1000);
     read.ready_ps = now + latency_ps;
@@ -192,6 +270,8 @@ module pa_tb_axi_mem
     end
     id_busy[read.id] = 1'b1;
     pending.push_back(read);
+    mem_reads[EYE][int'(client)]++;
+    mem_pending[EYE]++;
 
     bytes_read[frame_key(EYE, read.frame)*CLIENTS+int'(client)] += 32 * read.beats;
   endfunction
@@ -225,7 +305,6 @@ module pa_tb_axi_mem
 
   function automatic void drive_beat(pa_tb_read read);
     longint beat_address = read.address + 32 * read.sent;
-    longint word = beat_address >> 5;
     resp_e  resp = read.resp[read.sent];
     rvalid <= 1'b1;
     rid <= 6'(read.id);
@@ -242,14 +321,34 @@ module pa_tb_axi_mem
         rng.next(),
         rng.next()
       };
-    else rdata <= mem[word[MEM_WORD_BITS-1:0]];
+    else rdata <= mem_word(EYE, beat_address);
     current = read;
   endfunction
 
+  // A read counts as failed from its first failed beat, and as a failed
+  // read once its last beat is taken.
   function automatic void retire_beat();
+    client_e client = client_of_id(current.id);
+    resp_e resp = current.resp[current.sent];
+    mem_beats[EYE][int'(client)]++;
+    if (resp == RESP_SLVERR || resp == RESP_DECERR) begin
+      mem_failed_beats[EYE][int'(client)]++;
+      current.failed = 1'b1;
+    end
     current.sent++;
     if (current.sent == current.beats) begin
+      if (current.failed) begin
+        mem_failed_reads[EYE][int'(client)]++;
+        if (client == CLIENT_MESH) begin
+          mem_failed_mesh[EYE].push_back(current.address);
+          mem_failed_mesh_frame[EYE].push_back(current.frame);
+        end else if (client == CLIENT_LAYER) begin
+          mem_failed_layer[EYE].push_back(current.address);
+          mem_failed_layer_frame[EYE].push_back(current.frame);
+        end
+      end
       id_busy[current.id] = 1'b0;
+      mem_pending[EYE]--;
       foreach (pending[i]) begin
         if (pending[i] == current) begin
           pending.delete(i);
@@ -295,6 +394,7 @@ module pa_tb_axi_mem
           retire_beat();
           beat_out = 1'b0;
         end
+        if (arvalid || pending.size() > 0) mem_busy_ps[EYE] = now_ps();
       end
       ar_wait   <= reset_seen && arvalid && !arready;
       ar_addr_q <= araddr;
@@ -309,6 +409,8 @@ module pa_tb_axi_mem
         beat_out = 1'b0;
         foreach (id_busy[i]) id_busy[i] = 1'b0;
         stall_until_ps = 0;
+        clear_counts();
+        mem_busy_ps[EYE] = now_ps();
         arready <= 1'b0;
         rvalid  <= 1'b0;
         rlast   <= 1'b0;

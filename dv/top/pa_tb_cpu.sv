@@ -122,6 +122,8 @@ module pa_tb_cpu
         ctrl_eye_change_ps[e] = now_ps();
         counters_cleared[e] = 1'b1;
         pending_commit[e] = 1'b0;
+        restart_counts(e, 1'b1);
+        irq_seen[e] = '0;
       end
     end
     core_seen = rst_core_n;
@@ -268,9 +270,9 @@ module pa_tb_cpu
 
     // Unmapped addresses, read-only registers and byte strobes
     reg_read(16'h0024, data, ok);
-    reg_read(16'h1004, data, ok);
+    reg_read(16'h1008, data, ok);
     reg_read(16'h0FFC, data, ok);
-    reg_write(16'h1004, 32'hFFFF_FFFF, ok);
+    reg_write(16'h1008, 32'hFFFF_FFFF, ok);
     reg_write(16'h3000, 32'hFFFF_FFFF, ok);
     reg_expect(eye_base(0) + EYE_COMMIT, 32'h0, "COMMIT after unmapped write", ok);
     reg_write(REG_ID, 32'h0, ok);
@@ -576,6 +578,7 @@ module pa_tb_cpu
       if ((status & ~IRQ_ALL) != 0) tb_error($sformatf("IRQ_STATUS reserved bits set: %h", status));
       if (status != 0) reg_write(eye_base(eye) + EYE_IRQ_STATUS, status, ok);
 
+      if (ok) irq_seen[eye] |= status[7:0];
       if (ok && status[IRQ_SLICE_LATCH]) service_latch(eye, read_ps, ok);
       if (ok && status[IRQ_UNDERFLOW]) begin
         int frame = active_line() < 0 ? disp_frame - 1 : disp_frame;
@@ -875,9 +878,917 @@ module pa_tb_cpu
           for (int e = 0; e < EYES; e++) check_frame(e, f);
         end
         pending = frame;
-        if (pending >= tb_case.frames) test_done = 1'b1;
+        if (pending >= tb_case.frames) begin
+          while (checks_on && blank_checked < tb_case.frames) @(posedge clk);
+          test_done = 1'b1;
+        end
       end
     end
+  endtask
+
+  // ==========================================================================
+  // Counter, interrupt and debug checks
+  // ==========================================================================
+
+  // Counters are compared at a point where both memories have been idle for
+  // QUIET_CLOCKS, so no event can be in flight between a port and a counter.
+  localparam int OWNER_CHECK = 11;
+  localparam int QUIET_CLOCKS = 96;
+  localparam int ALL_COUNTERS = 32;
+  localparam int DEBUG_TIMEOUT_CLOCKS = 40_000;
+  localparam int DEBUG_POLL_CLOCKS = 4;
+  localparam int SLOTS = 1024;
+  localparam int HDR_LINES = 128;
+  localparam int STORE_SLOTS = 4;
+  localparam int SLOT_TRIES = 48;
+  localparam longint MESH_ROW_BYTES = 780;
+
+  localparam bit [15:0] EYE_DBG_ADDR_LO = 16'h504;
+  localparam bit [15:0] EYE_DBG_ADDR_HI = 16'h508;
+  localparam bit [15:0] EYE_DBG_DATA0 = 16'h520;
+
+  localparam int DBG_MEMORY = 0;
+  localparam int DBG_TILE_STORE = 1;
+  localparam int DBG_DIRECTORY = 2;
+  localparam int DBG_HDR_CACHE = 3;
+
+  localparam int SLOT_INVALID = 0;
+  localparam int SLOT_PENDING = 1;
+  localparam int SLOT_VALID = 2;
+  localparam int SLOT_ERROR = 3;
+
+  localparam int CNT_MESH_ERRORS = 6;
+  localparam int CNT_LAYER_ERRORS = 7;
+  localparam int CNT_POSE_OVERRUNS = 8;
+  localparam int CNT_MESH_BEATS = 12;
+  localparam int CNT_LAYER_BEATS = 13;
+  localparam int CNT_LOOKUPS = 14;
+  localparam int CNT_MISSES = 15;
+  localparam int CNT_PREFETCH_FILLS = 16;
+  localparam int CNT_LOOKUP_STALLS = 17;
+  localparam int CNT_TICKET_WAITS = 18;
+  localparam int CNT_QUADS_OUT = 19;
+  localparam int CNT_PF_LOOKUPS = 20;
+  localparam int CNT_PF_DUPLICATES = 21;
+  localparam int CNT_PF_LATE = 22;
+
+  bit checks_on;
+  bit clear_test;
+  longint clear_ps[EYES];
+  longint base_reads[EYES][CLIENTS];
+  longint base_beats[EYES][CLIENTS];
+  longint base_failed[EYES][CLIENTS];
+  int base_mesh_failed[EYES];
+  int base_layer_failed[EYES];
+  longint seen_failed[EYES][CLIENTS];
+  bit [7:0] irq_seen[EYES];
+  int checks_fd[EYES];
+  longint quads_carry_low[EYES];
+  longint quads_carry_high[EYES];
+  int blank_checked;
+  bit stream_error_known[EYES];
+  bit stream_error_seen[EYES];
+  int tile_texel[64][3];
+
+  function automatic string case_name();
+    string name = case_dir;
+    for (int i = name.len() - 1; i >= 0; i--) begin
+      if (name[i] == "/") return name.substr(i + 1, name.len() - 1);
+    end
+    return name;
+  endfunction
+
+  function automatic bit name_starts(string name, string prefix);
+    return name.len() >= prefix.len() && name.substr(0, prefix.len() - 1) == prefix;
+  endfunction
+
+  function automatic void restart_counts(int eye, bit from_zero);
+    for (int client = 0; client < CLIENTS; client++) begin
+      base_reads[eye][client] = from_zero ? 0 : pa_tb_mem_pkg::mem_reads[eye][client];
+      seen_failed[eye][client] = from_zero ? 0 : pa_tb_mem_pkg::mem_failed_reads[eye][client];
+      base_beats[eye][client] = from_zero ? 0 : pa_tb_mem_pkg::mem_beats[eye][client];
+      base_failed[eye][client] = from_zero ? 0 : pa_tb_mem_pkg::mem_failed_reads[eye][client];
+    end
+    base_mesh_failed[eye] = from_zero ? 0 : pa_tb_mem_pkg::mem_failed_mesh[eye].size();
+    base_layer_failed[eye] = from_zero ? 0 : pa_tb_mem_pkg::mem_failed_layer[eye].size();
+    clear_ps[eye] = now_ps();
+    quads_carry_low[eye] = 0;
+    quads_carry_high[eye] = 0;
+  endfunction
+
+  function automatic bit [31:0] eye_reg(int eye, int offset);
+    return tb_case.eye[eye].reg_get(offset, 32'h0);
+  endfunction
+
+  function automatic longint reg_address(int eye, int offset, int low_bits);
+    longint low = longint'(eye_reg(eye, offset)) & ~((longint'(1) << low_bits) - 1);
+    return (longint'(eye_reg(eye, offset + 4) & 32'hFF) << 32) | (low & 64'hFFFF_FFFF);
+  endfunction
+
+  function automatic int source_width(int eye);
+    return int'(eye_reg(eye, 'h020) & 32'h1FFF);
+  endfunction
+
+  function automatic int source_height(int eye);
+    return int'((eye_reg(eye, 'h020) >> 16) & 32'h1FFF);
+  endfunction
+
+  // ==========================================================================
+  // Tile decode from memory, independent of the engine
+  // ==========================================================================
+
+  function automatic longint header_sector_address(int eye, int tx, int ty);
+    int tiles_per_row = source_width(eye) / 8;
+    int sectors_per_row = (tiles_per_row + 7) / 8;
+    return reg_address(eye, 'h018, 5) + 32 * longint'(sectors_per_row * (ty / 4) + tx / 8);
+  endfunction
+
+  function automatic byte unsigned header_of(int eye, int tx, int ty);
+    return pa_tb_mem_pkg::mem_byte(eye, header_sector_address(eye, tx, ty) + 8 * (ty % 4) + tx % 8
+                                   );
+  endfunction
+
+  // Decodes a tile into tile_texel; returns 1 when the tile completes as an
+  // error tile in the given frame
+  function automatic bit decode_tile(int eye, int tx, int ty, int frame);
+    int tiles_per_row = source_width(eye) / 8;
+    longint sector_address = header_sector_address(eye, tx, ty);
+    byte unsigned header = header_of(eye, tx, ty);
+    int mode = int'(header >> 6);
+    int sectors = int'(header & 8'h7) + 1;
+    longint slot = reg_address(eye, 'h010, 8) + 256 * longint'(tiles_per_row * ty + tx);
+    bit [2047:0] data;
+    int widths[3];
+    int bases[3];
+    int position;
+
+    if (pa_tb_mem_pkg::mem_range_fails(eye, sector_address, sector_address + 32, frame)) return 1;
+    if (mode == 3 || (header & 8'h38) != 0) return 1;
+    if (mode == 0 && sectors != 1) return 1;
+    if (mode == 2 && sectors != 8) return 1;
+    if (pa_tb_mem_pkg::mem_range_fails(eye, slot, slot + 32 * sectors, frame)) return 1;
+    for (int word = 0; word < 8; word++) data[256*word+:256] = pa_tb_mem_pkg::mem_word(
+        eye, slot + 32 * word);
+
+    for (int p = 0; p < 64; p++) begin
+      bit [29:0] pixel = mode == 0 ? data[29:0] : data[32*p+:30];
+      for (int channel = 0; channel < 3; channel++)
+      tile_texel[p][channel] = int'(pixel[10*channel+:10]);
+    end
+    if (mode != 1) return 0;
+
+    for (int channel = 0; channel < 3; channel++) begin
+      bases[channel]  = int'(data[14*channel+:10]);
+      widths[channel] = int'(data[14*channel+10+:4]);
+      if (widths[channel] > 10) return 1;
+    end
+    if (48 + 64 * (widths[0] + widths[1] + widths[2]) > 256 * sectors) return 1;
+    position = 48;
+    for (int p = 0; p < 64; p++) begin
+      for (int channel = 0; channel < 3; channel++) begin
+        int residual = 0;
+        for (int b = 0; b < widths[channel]; b++) residual |= int'(data[position+b]) << b;
+        position += widths[channel];
+        tile_texel[p][channel] = (bases[channel] + residual) % 1024;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Any residual tile whose header is well formed but whose stream fails
+  function automatic bit stream_errors(int eye);
+    int tiles_per_row = source_width(eye) / 8;
+    int tile_rows = source_height(eye) / 8;
+    if (stream_error_known[eye]) return stream_error_seen[eye];
+    stream_error_known[eye] = 1'b1;
+    stream_error_seen[eye]  = 1'b0;
+    for (int ty = 0; ty < tile_rows; ty++) begin
+      for (int tx = 0; tx < tiles_per_row; tx++) begin
+        byte unsigned header = header_of(eye, tx, ty);
+        if (header[7:6] == 2'd1 && header[5:3] == 3'd0 && decode_tile(eye, tx, ty, -1))
+          stream_error_seen[eye] = 1'b1;
+      end
+    end
+    return stream_error_seen[eye];
+  endfunction
+
+  // Any tile of the eye buffer whose header alone makes it an error tile
+  function automatic bit any_bad_header(int eye);
+    int tiles_per_row = source_width(eye) / 8;
+    int tile_rows = source_height(eye) / 8;
+    for (int ty = 0; ty < tile_rows; ty++) begin
+      for (int tx = 0; tx < tiles_per_row; tx++) begin
+        if (decode_tile(eye, tx, ty, -1)) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // ==========================================================================
+  // Debug window
+  // ==========================================================================
+
+  task automatic debug_read(int eye, int target, longint address, output bit [255:0] data,
+                            output bit err, output bit ok);
+    bit [15:0] base = eye_base(eye);
+    bit [31:0] ctrl;
+    bit [31:0] word;
+    int waited = 0;
+    data = '0;
+    err  = 1'b0;
+
+    bus_acquire(OWNER_CHECK);
+    reg_write(base + EYE_DBG_ADDR_LO, 32'(address), ok);
+    if (ok) reg_write(base + EYE_DBG_ADDR_HI, 32'((address >> 32) & 'hFF), ok);
+    if (ok) reg_write(base + EYE_DBG_CTRL, 32'h1 | (32'(target) << 4), ok);
+    bus_release(OWNER_CHECK);
+    if (!ok) return;
+
+    forever begin
+      wait_clocks(DEBUG_POLL_CLOCKS);
+      waited += DEBUG_POLL_CLOCKS + 2;
+      bus_acquire(OWNER_CHECK);
+      reg_read(base + EYE_DBG_CTRL, ctrl, ok);
+      bus_release(OWNER_CHECK);
+      if (!ok) return;
+      if (!ctrl[8] && ctrl[9]) break;
+      if (waited > DEBUG_TIMEOUT_CLOCKS) begin
+        tb_error($sformatf(
+                 "eye %0d debug read of target %0d at %h never completed, DBG_CTRL %h",
+                 eye,
+                 target,
+                 address,
+                 ctrl
+                 ));
+        ok = 1'b0;
+        return;
+      end
+    end
+    if (int'(ctrl[5:4]) != target)
+      tb_error($sformatf("eye %0d DBG_CTRL target reads %0d, expected %0d", eye, ctrl[5:4], target));
+    err = ctrl[10];
+
+    bus_acquire(OWNER_CHECK);
+    for (int k = 0; k < 8 && ok; k++) begin
+      reg_read(base + EYE_DBG_DATA0 + 16'(4 * k), word, ok);
+      data[32*k+:32] = word;
+    end
+    bus_release(OWNER_CHECK);
+  endtask
+
+  task automatic check_debug_memory(int eye, int frame, output bit ok);
+    longint addresses[$];
+    bit [255:0] data;
+    bit err;
+    longint hdr = reg_address(eye, 'h018, 5);
+    longint eb = reg_address(eye, 'h010, 8);
+    int tiles = (source_width(eye) / 8) * (source_height(eye) / 8);
+    ok = 1'b1;
+
+    addresses.push_back(hdr);
+    addresses.push_back(eb + 256 * longint'(rng.range(0, tiles - 1)) + 32 * rng.range(0, 7));
+    for (int layer = 0; layer < 3; layer++) begin
+      if (eye_reg(eye, 'h040 + 'h20 * layer) & 1)
+        addresses.push_back(reg_address(eye, 'h044 + 'h20 * layer, 5));
+    end
+    foreach (tb_case.eye[eye].errs[i]) begin
+      pa_tb_err range = tb_case.eye[eye].errs[i];
+      if (frame >= range.first_frame && frame <= range.last_frame)
+        addresses.push_back(range.lo & ~longint'(31));
+    end
+
+    foreach (addresses[i]) begin
+      int injected = pa_tb_mem_pkg::mem_injected(eye, addresses[i], frame);
+      debug_read(eye, DBG_MEMORY, addresses[i], data, err, ok);
+      if (!ok) return;
+      if (err != (injected != 0))
+        tb_error($sformatf(
+                 "eye %0d debug MEMORY read of %h: ERR %0b, memory answered %s",
+                 eye,
+                 addresses[i],
+                 err,
+                 injected == 2 ? "DECERR" : injected == 1 ? "SLVERR" : "OKAY"
+                 ));
+      else if (!err && data !== pa_tb_mem_pkg::mem_word(eye, addresses[i]))
+        tb_error($sformatf(
+                 "eye %0d debug MEMORY read of %h returned %h, memory holds %h",
+                 eye,
+                 addresses[i],
+                 data,
+                 pa_tb_mem_pkg::mem_word(
+                     eye, addresses[i]
+                 )
+                 ));
+      $fwrite(checks_fd[eye], "%0d debug memory %h err %0b expected %0b\n", frame, addresses[i],
+              err, injected != 0);
+    end
+  endtask
+
+  // A valid slot's store rows must hold the tile that memory decodes to; the
+  // entry is read again after the rows and a changed entry voids the compare.
+  task automatic check_debug_cache(int eye, int frame, output bit ok);
+    bit [255:0] data;
+    bit [255:0] again;
+    bit err;
+    int compared = 0;
+    int tiles_per_row = source_width(eye) / 8;
+    int tile_rows = source_height(eye) / 8;
+    int states[4] = '{0, 0, 0, 0};
+    ok = 1'b1;
+
+    for (int attempt = 0; attempt < SLOT_TRIES && compared < STORE_SLOTS; attempt++) begin
+      int slot = int'(rng.range(0, SLOTS - 1));
+      int state, tx, ty;
+      bit error_tile;
+      bit mismatch = 1'b0;
+      string first_wrong = "";
+
+      debug_read(eye, DBG_DIRECTORY, longint'(slot), data, err, ok);
+      if (!ok) return;
+      if (err) tb_error($sformatf("eye %0d debug DIRECTORY read of slot %0d set ERR", eye, slot));
+      state = int'(data[1:0]);
+      tx = int'(data[10:2]);
+      ty = int'(data[19:11]);
+      states[state]++;
+      if (state == SLOT_INVALID) begin
+        if (data[60:58] != 3'b000)
+          tb_error($sformatf(
+                   "eye %0d slot %0d invalid with PIN_VALID, HELD or PREFETCHED set: %h",
+                   eye,
+                   slot,
+                   data[63:0]
+                   ));
+        continue;
+      end
+      if (tx >= tiles_per_row || ty >= tile_rows) begin
+        tb_error($sformatf(
+                 "eye %0d slot %0d holds tile (%0d, %0d) outside the source", eye, slot, tx, ty));
+        continue;
+      end
+      if (state == SLOT_PENDING) continue;
+
+      error_tile = decode_tile(eye, tx, ty, frame);
+      if (state == SLOT_ERROR) begin
+        if (!error_tile)
+          tb_error($sformatf(
+                   "eye %0d frame %0d slot %0d holds tile (%0d, %0d) as an error tile, memory decodes it",
+                   eye,
+                   frame,
+                   slot,
+                   tx,
+                   ty
+                   ));
+        continue;
+      end
+      if (error_tile) begin
+        tb_error($sformatf(
+                 "eye %0d frame %0d slot %0d holds tile (%0d, %0d) as valid, expected an error tile",
+                 eye,
+                 frame,
+                 slot,
+                 tx,
+                 ty
+                 ));
+        continue;
+      end
+
+      for (int plane = 0; plane < 3 && ok; plane++) begin
+        for (int pair = 0; pair < 4 && ok; pair++) begin
+          debug_read(eye, DBG_TILE_STORE, longint'((plane << 12) | (slot << 2) | pair), again, err,
+                     ok);
+          if (!ok) return;
+          for (int r = 0; r < 2; r++) begin
+            for (int c = 0; c < 8; c++) begin
+              int expected = tile_texel[8*(2*pair+r)+c][plane];
+              int got = int'(again[10*(8*r+c)+:10]);
+              if (got != expected && !mismatch) begin
+                mismatch = 1'b1;
+                first_wrong = $sformatf(
+                    "plane %0d row %0d column %0d reads %0d, expected %0d",
+                    plane,
+                    2 * pair + r,
+                    c,
+                    got,
+                    expected
+                );
+              end
+            end
+          end
+          if (err) tb_error($sformatf("eye %0d debug TILE_STORE read set ERR", eye));
+        end
+      end
+      debug_read(eye, DBG_DIRECTORY, longint'(slot), again, err, ok);
+      if (!ok) return;
+      if (again[35:0] != data[35:0]) continue;
+      compared++;
+      if (mismatch)
+        tb_error($sformatf(
+                 "eye %0d frame %0d slot %0d tile (%0d, %0d): %s",
+                 eye,
+                 frame,
+                 slot,
+                 tx,
+                 ty,
+                 first_wrong
+                 ));
+      $fwrite(checks_fd[eye], "%0d debug store slot %0d tile %0d %0d %s\n", frame, slot, tx, ty,
+              mismatch ? "wrong" : "exact");
+    end
+
+    // Plane 3 does not exist and reads zero
+    debug_read(eye, DBG_TILE_STORE, longint'(3 << 12), data, err, ok);
+    if (!ok) return;
+    if (data != '0) tb_error($sformatf("eye %0d debug TILE_STORE plane 3 reads %h", eye, data));
+
+    $fwrite(checks_fd[eye], "%0d debug directory invalid %0d pending %0d valid %0d error %0d compared %0d\n",
+            frame, states[0], states[1], states[2], states[3], compared);
+    if (compared == 0 && states[SLOT_VALID] > 0)
+      tb_note($sformatf("eye %0d frame %0d: every valid slot changed during its store read", eye,
+                        frame));
+  endtask
+
+  // Each line is read as status, sector and status again, and a line that
+  // changed between the two status reads is skipped
+  task automatic check_debug_headers(int eye, int frame, output bit ok);
+    bit [255:0] data;
+    bit [255:0] status;
+    bit [255:0] again;
+    bit err;
+    int states[4] = '{0, 0, 0, 0};
+    int changed = 0;
+    int failed = 0;
+    longint hdr = reg_address(eye, 'h018, 5);
+    int sectors_per_row = (source_width(eye) / 8 + 7) / 8;
+    int sector_rows = (source_height(eye) / 8 + 3) / 4;
+    ok = 1'b1;
+
+    for (int line = 0; line < HDR_LINES; line++) begin
+      int state, column, row;
+      longint address;
+      string name;
+      debug_read(eye, DBG_HDR_CACHE, longint'(line | 'h80), status, err, ok);
+      if (ok) failed += int'(err);
+      if (ok) debug_read(eye, DBG_HDR_CACHE, longint'(line), data, err, ok);
+      if (ok) failed += int'(err);
+      if (ok) debug_read(eye, DBG_HDR_CACHE, longint'(line | 'h80), again, err, ok);
+      if (!ok) return;
+      failed += int'(err);
+      if (again[22:0] != status[22:0]) begin
+        changed++;
+        continue;
+      end
+      state = int'(status[1:0]);
+      column = int'(status[13:8]);
+      row = int'(status[22:16]);
+      address = hdr + 32 * longint'(sectors_per_row * row + column);
+      name = $sformatf("eye %0d frame %0d HDR_CACHE line %0d", eye, frame, line);
+      states[state]++;
+      if (status[255:23] != '0 || status[7:3] != '0 || (status[15:14] != '0))
+        tb_error($sformatf("%s status has reserved bits set: %h", name, status[63:0]));
+      if (state == 0) begin
+        if (column != 0 || row != 0 || data != '0)
+          tb_error($sformatf("%s invalid but reads sector (%0d, %0d) data %h", name, column, row,
+                             data[63:0]));
+        continue;
+      end
+      if (column % 32 != line / 4 || column >= sectors_per_row || row >= sector_rows)
+        tb_error($sformatf("%s holds sector (%0d, %0d), not one of its set", name, column, row));
+      if (state != 2) begin
+        if (data != '0)
+          tb_error($sformatf("%s in state %0d returns nonzero data %h", name, state, data[63:0]));
+        if (state == 3 && !pa_tb_mem_pkg::mem_range_fails(eye, address, address + 32, frame))
+          tb_error($sformatf("%s is bad, but sector %h reads without error", name, address));
+        continue;
+      end
+      if (pa_tb_mem_pkg::mem_range_fails(eye, address, address + 32, frame))
+        tb_error($sformatf("%s is valid, but the read of sector %h fails", name, address));
+      else if (data != pa_tb_mem_pkg::mem_word(eye, address))
+        tb_error($sformatf(
+                 "%s returns %h, sector %h holds %h",
+                 name,
+                 data[63:0],
+                 address,
+                 pa_tb_mem_pkg::mem_word(
+                     eye, address
+                 ) & 64'hFFFF_FFFF_FFFF_FFFF
+                 ));
+    end
+    $fwrite(checks_fd[eye],
+            "%0d debug header lines invalid %0d pending %0d valid %0d bad %0d changed %0d err %0d\n",
+            frame, states[0], states[1], states[2], states[3], changed, failed);
+    if (failed > 0)
+      tb_error($sformatf(
+               "eye %0d frame %0d: %0d HDR_CACHE reads completed with ERR", eye, frame, failed));
+    if (states[2] == 0)
+      tb_error($sformatf("eye %0d frame %0d: no HDR_CACHE line is valid", eye, frame));
+  endtask
+
+  task automatic debug_service();
+    bit ok;
+    for (int frame = 0; frame < tb_case.frames; frame++) begin
+      int my_epoch;
+      do
+      @(posedge clk);
+      while (!(programmed && disp_running && disp_frame >= frame &&
+               active_line() >= tb_case.vact / 2));
+      if (disp_frame != frame || reset_frame.exists(frame)) continue;
+      my_epoch = epoch;
+      for (int e = 0; e < EYES && epoch == my_epoch; e++) begin
+        if (!tb_case.eye[e].en) continue;
+        check_debug_memory(e, frame, ok);
+        if (ok) check_debug_cache(e, frame, ok);
+        if (ok) check_debug_headers(e, frame, ok);
+        if (ok) tb_note($sformatf("eye %0d debug targets read in frame %0d", e, frame));
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Counter comparison at the end of each frame
+  // ==========================================================================
+
+  // Trailing run of fallback quads in a dumped frame
+  function automatic longint fallback_tail(int eye, int frame);
+    int fd = $fopen($sformatf("%s/eye%0d_frame%0d.hex", out_dir, eye, frame), "r");
+    bit [29:0] color = 30'(eye_reg(eye, 'h02C));
+    string pattern = $sformatf("%030h", {color, color, color, color});
+    string line;
+    longint run = 0;
+    if (fd == 0) return -1;
+    while ($fgets(line, fd) > 0) begin
+      if (line.len() >= 30 && line.substr(0, 29) == pattern) run++;
+      else run = 0;
+    end
+    $fclose(fd);
+    return run;
+  endfunction
+
+  // Row of a failed mesh burst. A burst that starts on the first beat of the
+  // next row belongs to that row unless it can continue its own row.
+  function automatic longint mesh_row_of(longint base, longint address);
+    longint row = address >= base ? (address - base) / MESH_ROW_BYTES : 0;
+    longint own = (base + MESH_ROW_BYTES * row) & ~longint'(31);
+    longint next = (base + MESH_ROW_BYTES * (row + 1)) & ~longint'(31);
+    if (address == next && (address - own) % 512 != 0 && address % 4096 != 0) row++;
+    return row;
+  endfunction
+
+  function automatic int mesh_row_count(int eye, int first, int last);
+    longint base = reg_address(eye, 'h030, 5);
+    bit rows[longint];
+    for (int i = first; i < last; i++) begin
+      longint row = mesh_row_of(base, pa_tb_mem_pkg::mem_failed_mesh[eye][i]);
+      rows[longint'(pa_tb_mem_pkg::mem_failed_mesh_frame[eye][i])*128+row] = 1'b1;
+    end
+    return rows.num();
+  endfunction
+
+  function automatic int layer_row_count(int eye, int first, int last);
+    bit rows[longint];
+    for (int i = first; i < last; i++) begin
+      longint address = pa_tb_mem_pkg::mem_failed_layer[eye][i];
+      longint frame = longint'(pa_tb_mem_pkg::mem_failed_layer_frame[eye][i]);
+      for (int layer = 0; layer < 3; layer++) begin
+        longint base = reg_address(eye, 'h044 + 'h20 * layer, 5);
+        longint stride = longint'(eye_reg(eye, 'h04C + 'h20 * layer) & 32'hFFE0);
+        longint lines = longint'((eye_reg(eye, 'h054 + 'h20 * layer) >> 16) & 32'hFFF);
+        if (stride > 0 && address >= base && (address - base) / stride < lines)
+          rows[(frame*4+layer)*4096+(address-base)/stride] = 1'b1;
+      end
+    end
+    return rows.num();
+  endfunction
+
+  function automatic void expect_range(int eye, int frame, int index, longint value, longint low,
+                                       longint high, string why);
+    string text = low == high ? $sformatf("%0d", low) : $sformatf("%0d to %0d", low, high);
+    $fwrite(checks_fd[eye], "%0d %s %0d expected %s %s\n", frame, counter_name_all(index), value,
+            text, why);
+    if (value < low || value > high)
+      tb_error($sformatf(
+               "eye %0d end of frame %0d: %s reads %0d, expected %s (%s)",
+               eye,
+               frame,
+               counter_name_all(index),
+               value,
+               text,
+               why
+               ));
+  endfunction
+
+  function automatic string counter_name_all(int index);
+    case (index)
+      20: return "PF_LOOKUPS";
+      21: return "PF_DUPLICATES";
+      22: return "PF_LATE";
+      default: return index < 20 ? counter_name(index) : $sformatf("counter %0d", index);
+    endcase
+  endfunction
+
+  // Outcome of the frames since the last clear, from the expectations of
+  // the case. Fallback tails count for frames up to closed_through.
+  class pa_tb_outcome;
+    int frames_started;
+    longint aborts_low, aborts_high;
+    longint underflows_low, underflows_high;
+    longint quads_low, quads_high;
+    longint pixels;
+    bit pixels_known;
+    bit aborted;
+  endclass
+
+  function automatic pa_tb_outcome frame_outcome(int eye, int frame, int closed_through);
+    pa_tb_outcome outcome = new();
+    longint frame_quads = longint'(tb_case.hact) * tb_case.vact;
+    outcome.pixels_known = 1'b1;
+    outcome.quads_low = quads_carry_low[eye];
+    outcome.quads_high = quads_carry_high[eye];
+    foreach (frame_start_ps[f]) begin
+      string kind;
+      if (f > frame || frame_start_ps[f] <= clear_ps[eye]) continue;
+      outcome.frames_started++;
+      kind = tb_case.eye[eye].expect_kind.exists(f) ? tb_case.eye[eye].expect_kind[f] : "none";
+      if (kind == "exact" || kind == "accuracy") begin
+        outcome.quads_low  += frame_quads;
+        outcome.quads_high += frame_quads;
+      end else if (kind == "underflow") begin
+        outcome.aborts_low++;
+        outcome.aborts_high++;
+        outcome.underflows_low++;
+        outcome.underflows_high++;
+        outcome.quads_high += frame_quads;
+        outcome.aborted = 1'b1;
+        if (f <= closed_through) begin
+          longint tail = fallback_tail_quads.exists(frame_key(eye, f)) ?
+              longint'(fallback_tail_quads[frame_key(eye, f)]) : fallback_tail(eye, f);
+          if (tail < 0) outcome.pixels_known = 1'b0;
+          else outcome.pixels += 4 * tail;
+        end else outcome.pixels_known = 1'b0;
+      end else if (kind == "aborted" && reset_frame.exists(f) && reset_frame[f] == 1) begin
+        // A display reset aborts the frame and streams nothing more of it
+        outcome.aborts_low++;
+        outcome.aborts_high++;
+        outcome.underflows_high++;
+        outcome.quads_high += frame_quads;
+        outcome.aborted = 1'b1;
+      end else begin
+        outcome.aborts_high += 2;
+        outcome.underflows_high++;
+        outcome.quads_high += frame_quads;
+        outcome.pixels_known = 1'b0;
+        outcome.aborted = 1'b1;
+      end
+    end
+    return outcome;
+  endfunction
+
+  function automatic void compare_counters(int eye, int frame, longint value[ALL_COUNTERS],
+                                           bit [7:0] irq_bits);
+    pa_tb_outcome outcome = frame_outcome(eye, frame, frame - 1);
+    longint aborts_low = outcome.aborts_low, aborts_high = outcome.aborts_high;
+    longint underflows_low = outcome.underflows_low, underflows_high = outcome.underflows_high;
+    longint quads_high = outcome.quads_high;
+    bit aborted = outcome.aborted;
+    longint frame_quads = longint'(tb_case.hact) * tb_case.vact;
+    longint clocks = (now_ps() - clear_ps[eye]) / P + 1;
+    longint reads[CLIENTS], beats[CLIENTS], failed[CLIENTS], new_failed[CLIENTS];
+    int mesh_reads, mesh_rows, layer_reads, layer_rows;
+
+    for (int c = 0; c < CLIENTS; c++) begin
+      reads[c] = pa_tb_mem_pkg::mem_reads[eye][c] - base_reads[eye][c];
+      beats[c] = pa_tb_mem_pkg::mem_beats[eye][c] - base_beats[eye][c];
+      failed[c] = pa_tb_mem_pkg::mem_failed_reads[eye][c] - base_failed[eye][c];
+      new_failed[c] = pa_tb_mem_pkg::mem_failed_reads[eye][c] - seen_failed[eye][c];
+      seen_failed[eye][c] = pa_tb_mem_pkg::mem_failed_reads[eye][c];
+    end
+
+    // The last quads of the frame and its fallback pixels can still be on
+    // their way, so these are exact only in the next blanking
+    expect_range(eye, frame, CNT_FRAMES, value[CNT_FRAMES], outcome.frames_started,
+                 outcome.frames_started, "frame starts since the clear");
+    expect_range(eye, frame, CNT_ABORTS, value[CNT_ABORTS], aborts_low, aborts_high,
+                 "underflow and reset frames");
+    expect_range(eye, frame, CNT_UNDERFLOWS, value[CNT_UNDERFLOWS], underflows_low,
+                 underflows_high, "underflow frames");
+    expect_range(eye, frame, CNT_UNDERFLOW_PIXELS, value[CNT_UNDERFLOW_PIXELS], outcome.pixels,
+                 outcome.pixels + 4 * frame_quads * (underflows_high - underflows_low + 1),
+                 "fallback pixels, frame still open");
+    expect_range(eye, frame, CNT_QUADS_OUT, value[CNT_QUADS_OUT], 0, quads_high,
+                 "quads of the frames, frame still open");
+    expect_range(eye, frame, CNT_POSE_OVERRUNS, value[CNT_POSE_OVERRUNS], 0, 0, "no overrun");
+
+    // Port counts from the memory model
+    expect_range(eye, frame, CNT_TILE_READS, value[CNT_TILE_READS], reads[CLIENT_TILE],
+                 reads[CLIENT_TILE], "tile reads at the port");
+    expect_range(eye, frame, CNT_TILE_BEATS, value[CNT_TILE_BEATS], beats[CLIENT_TILE],
+                 beats[CLIENT_TILE], "tile beats at the port");
+    expect_range(eye, frame, CNT_HDR_READS, value[CNT_HDR_READS], reads[CLIENT_HEADER],
+                 reads[CLIENT_HEADER], "header reads at the port");
+    expect_range(eye, frame, CNT_MESH_BEATS, value[CNT_MESH_BEATS], beats[CLIENT_MESH],
+                 beats[CLIENT_MESH], "mesh beats at the port");
+    expect_range(eye, frame, CNT_LAYER_BEATS, value[CNT_LAYER_BEATS], beats[CLIENT_LAYER],
+                 beats[CLIENT_LAYER], "layer beats at the port");
+
+    // Failed reads are exact unless an abort may have dropped some
+    expect_range(eye, frame, CNT_TILE_ERRORS, value[CNT_TILE_ERRORS],
+                 aborted ? 0 : failed[CLIENT_TILE], failed[CLIENT_TILE], "failed tile reads");
+    mesh_reads = int'(failed[CLIENT_MESH]);
+    mesh_rows = mesh_row_count(eye, base_mesh_failed[eye], pa_tb_mem_pkg::mem_failed_mesh[eye].size());
+    expect_range(eye, frame, CNT_MESH_ERRORS, value[CNT_MESH_ERRORS], aborted ? 0 : mesh_rows,
+                 mesh_rows, "mesh rows with a failed read");
+    layer_reads = int'(failed[CLIENT_LAYER]);
+    layer_rows = layer_row_count(eye, base_layer_failed[eye], pa_tb_mem_pkg::mem_failed_layer[eye].size());
+    expect_range(eye, frame, CNT_LAYER_ERRORS, value[CNT_LAYER_ERRORS], aborted ? 0 : layer_reads,
+                 layer_reads, $sformatf("layer reads with a failed beat, in %0d rows", layer_rows));
+
+    // Relations that the specification fixes between the cache counters
+    // A residual tile whose stream is too long or too wide is a header error
+    // found after its read, so it counts in TILE_READS and HDR_ERRORS
+    expect_range(eye, frame, CNT_HDR_ERRORS, value[CNT_HDR_ERRORS],
+                 aborted ? 0 : value[CNT_MISSES] + value[CNT_PREFETCH_FILLS] - value[CNT_TILE_READS],
+                 value[CNT_MISSES] + value[CNT_PREFETCH_FILLS] - value[CNT_TILE_READS] +
+                     (stream_errors(eye) ? value[CNT_TILE_READS] : 0),
+                 "allocations without a tile read, and streams in error");
+    expect_range(eye, frame, CNT_MISSES, value[CNT_MISSES], 0, value[CNT_LOOKUPS],
+                 "at most LOOKUPS");
+    expect_range(eye, frame, CNT_PREFETCH_FILLS, value[CNT_PREFETCH_FILLS], 0,
+                 value[CNT_PF_LOOKUPS], "at most PF_LOOKUPS");
+    expect_range(eye, frame, CNT_PF_LATE, value[CNT_PF_LATE], 0,
+                 value[CNT_LOOKUPS] - value[CNT_MISSES], "at most LOOKUPS - MISSES");
+    expect_range(eye, frame, CNT_LOOKUPS, value[CNT_LOOKUPS],
+                 value[CNT_QUADS_OUT] > 0 ? 1 : 0, 48 * (quads_high + frame_quads),
+                 "at most 48 per quad");
+    expect_range(eye, frame, CNT_LOOKUP_STALLS, value[CNT_LOOKUP_STALLS], 0, clocks,
+                 "at most the core clocks");
+    expect_range(eye, frame, CNT_TICKET_WAITS, value[CNT_TICKET_WAITS], 0, clocks,
+                 "at most the core clocks");
+    for (int k = 23; k < ALL_COUNTERS; k++)
+      expect_range(eye, frame, k, value[k], 0, 0, "unlisted counter");
+
+    // Error interrupts since the last comparison
+    if ((new_failed[CLIENT_TILE] > 0 && !aborted) || irq_bits[IRQ_TILE_ERR])
+      if ((new_failed[CLIENT_TILE] > 0) != irq_bits[IRQ_TILE_ERR])
+        tb_error($sformatf("eye %0d frame %0d: %0d failed tile reads, TILE_ERR %0b", eye, frame,
+                           new_failed[CLIENT_TILE], irq_bits[IRQ_TILE_ERR]));
+    if (new_failed[CLIENT_HEADER] > 0 && !irq_bits[IRQ_HDR_ERR])
+      tb_error($sformatf("eye %0d frame %0d: %0d failed header reads without HDR_ERR", eye, frame,
+                         new_failed[CLIENT_HEADER]));
+    if (irq_bits[IRQ_HDR_ERR] && new_failed[CLIENT_HEADER] == 0 && !any_bad_header(eye))
+      tb_error($sformatf("eye %0d frame %0d: HDR_ERR without a header error", eye, frame));
+    if (new_failed[CLIENT_MESH] > 0 && !irq_bits[IRQ_MESH_ERR] && !aborted)
+      tb_error($sformatf("eye %0d frame %0d: failed mesh reads without MESH_ERR", eye, frame));
+    if (irq_bits[IRQ_MESH_ERR] && new_failed[CLIENT_MESH] == 0)
+      tb_error($sformatf("eye %0d frame %0d: MESH_ERR without a failed mesh read", eye, frame));
+    if (new_failed[CLIENT_LAYER] > 0 && !irq_bits[IRQ_LAYER_ERR] && !aborted)
+      tb_error($sformatf("eye %0d frame %0d: failed layer reads without LAYER_ERR", eye, frame));
+    if (irq_bits[IRQ_LAYER_ERR] && new_failed[CLIENT_LAYER] == 0)
+      tb_error($sformatf("eye %0d frame %0d: LAYER_ERR without a failed layer read", eye, frame));
+    if (irq_bits[IRQ_POSE_OVERRUN])
+      tb_error($sformatf("eye %0d frame %0d: POSE_OVERRUN", eye, frame));
+  endfunction
+
+  task automatic read_all_counters(int eye, output longint value[ALL_COUNTERS], output bit ok);
+    bit [31:0] data;
+    for (int k = 0; k < ALL_COUNTERS; k++) begin
+      reg_read(eye_base(eye) + EYE_COUNTER0 + 16'(4 * k), data, ok);
+      if (!ok) return;
+      value[k] = longint'(data);
+    end
+  endtask
+
+  task automatic counter_service();
+    bit ok;
+    for (int frame = 0; frame < tb_case.frames; frame++) begin
+      bit done = 1'b0;
+      int my_epoch;
+      do
+      @(posedge clk);
+      while (!(programmed && disp_running && disp_frame >= frame &&
+               (disp_frame > frame || active_line() >= tb_case.vact - 12)));
+      my_epoch = epoch;
+
+      while (!done && epoch == my_epoch && disp_running && disp_frame == frame) begin
+        longint start_ps;
+        longint value[EYES][ALL_COUNTERS];
+        bit [31:0] status[EYES];
+        @(posedge clk);
+        if (!pa_tb_mem_pkg::mem_quiet(0, QUIET_CLOCKS * P) ||
+            !pa_tb_mem_pkg::mem_quiet(1, QUIET_CLOCKS * P))
+          continue;
+        bus_acquire(OWNER_CHECK);
+        start_ps = now_ps();
+        ok = 1'b1;
+        for (int e = 0; e < EYES && ok; e++) begin
+          read_all_counters(e, value[e], ok);
+          if (ok) reg_read(eye_base(e) + EYE_IRQ_STATUS, status[e], ok);
+        end
+        bus_release(OWNER_CHECK);
+        if (!ok) break;
+        if (pa_tb_mem_pkg::mem_busy_ps[0] >= start_ps || pa_tb_mem_pkg::mem_busy_ps[1] >= start_ps)
+          continue;
+        done = 1'b1;
+        for (int e = 0; e < EYES; e++) begin
+          compare_counters(e, frame, value[e], irq_seen[e] | status[e][7:0]);
+          irq_seen[e] = '0;
+        end
+        tb_note($sformatf("counters compared at the end of frame %0d", frame));
+
+        if (clear_test && frame == 0) clear_and_check(ok);
+      end
+      if (!done && epoch == my_epoch && !reset_frame.exists(frame))
+        tb_error($sformatf("no idle point for the counter comparison at the end of frame %0d", frame
+                 ));
+    end
+  endtask
+
+  // Quads and fallback pixels of a frame are complete in the blanking lines
+  // of the next one, before its first slice latch lets a quad through
+  task automatic blank_service();
+    bit ok;
+    for (int frame = 0; frame < tb_case.frames; frame++) begin
+      int my_epoch;
+      bit [31:0] data;
+      do
+      @(posedge clk);
+      while (!(programmed && disp_running && disp_frame >= frame + 1 && disp_line >= 4));
+      my_epoch = epoch;
+      if (disp_frame == frame + 1 && disp_line < tb_case.blank_lines() - 6 &&
+          !reset_frame.exists(frame)) begin
+        bus_acquire(OWNER_CHECK);
+        for (int e = 0; e < EYES && epoch == my_epoch; e++) begin
+          pa_tb_outcome outcome = frame_outcome(e, frame, frame);
+          longint value[3];
+          reg_read(eye_base(e) + EYE_COUNTER0 + 16'(4 * CNT_QUADS_OUT), data, ok);
+          value[0] = longint'(data);
+          if (ok) reg_read(eye_base(e) + EYE_COUNTER0 + 16'(4 * CNT_UNDERFLOW_PIXELS), data, ok);
+          value[1] = longint'(data);
+          if (ok) reg_read(eye_base(e) + EYE_COUNTER0 + 16'(4 * CNT_UNDERFLOWS), data, ok);
+          value[2] = longint'(data);
+          if (!ok) break;
+          expect_range(e, frame, CNT_QUADS_OUT, value[0], outcome.quads_low, outcome.quads_high,
+                       "quads of the frames, in the next blanking");
+          if (outcome.pixels_known)
+            expect_range(e, frame, CNT_UNDERFLOW_PIXELS, value[1], outcome.pixels, outcome.pixels,
+                         "fallback quads at the panel, in the next blanking");
+          expect_range(e, frame, CNT_UNDERFLOWS, value[2], outcome.underflows_low,
+                       outcome.underflows_high, "underflow frames, in the next blanking");
+        end
+        bus_release(OWNER_CHECK);
+      end
+      blank_checked = frame + 1;
+    end
+  endtask
+
+  // CNT_CLEAR while the memories are idle between frames: every counter must
+  // read zero. Quads of the frame can still enter the output FIFO, so the
+  // clear carries the quads not yet counted, read just before it, give or
+  // take the CLEAR_RACE_QUADS written between that read and the clear, and
+  // QUADS_OUT may count one quad per clock of the read-back.
+  localparam int CLEAR_RACE_QUADS = 4;
+
+  // Counters of the lookup and the prefetch walk keep counting the last
+  // quads of the frame after the clear, at most two events per clock
+  function automatic bit counts_while_idle(int index);
+    return index == CNT_LOOKUPS || index == CNT_MISSES || index == CNT_PREFETCH_FILLS ||
+        index == CNT_LOOKUP_STALLS || index == CNT_TICKET_WAITS || index == CNT_QUADS_OUT ||
+        index >= CNT_PF_LOOKUPS;
+  endfunction
+
+  task automatic clear_and_check(output bit ok);
+    bit [31:0] quads;
+    bit [31:0] value;
+    longint cleared_ps;
+    bus_acquire(OWNER_CHECK);
+    for (int e = 0; e < EYES; e++) begin
+      pa_tb_outcome outcome = frame_outcome(e, disp_frame, disp_frame - 1);
+      int nonzero = 0;
+      reg_read(eye_base(e) + EYE_COUNTER0 + 16'(4 * CNT_QUADS_OUT), quads, ok);
+      if (ok) reg_write(eye_base(e) + EYE_CNT_CLEAR, 32'h1, ok);
+      if (!ok) break;
+      cleared_ps = now_ps();
+      restart_counts(e, 1'b0);
+      quads_carry_low[e] = outcome.quads_low - longint'(quads) - CLEAR_RACE_QUADS;
+      quads_carry_high[e] = outcome.quads_high - longint'(quads);
+      counters_cleared[e] = 1'b1;
+      for (int k = 0; k < ALL_COUNTERS && ok; k++) begin
+        longint limit;
+        reg_read(eye_base(e) + EYE_COUNTER0 + 16'(4 * k), value, ok);
+        if (!ok) break;
+        limit = counts_while_idle(k) ? 2 * ((now_ps() - cleared_ps) / P) : 0;
+        if (value != 0) nonzero++;
+        if (longint'(value) > limit)
+          tb_error($sformatf(
+                   "eye %0d %s reads %0d after CNT_CLEAR, at most %0d",
+                   e,
+                   counter_name_all(k),
+                   value,
+                   limit
+                   ));
+      end
+      $fwrite(checks_fd[e], "0 CNT_CLEAR %0d counters zero, %0d counting the last quads\n",
+              ALL_COUNTERS - nonzero, nonzero);
+    end
+    bus_release(OWNER_CHECK);
   endtask
 
   // ==========================================================================
@@ -891,6 +1802,9 @@ module pa_tb_cpu
       slices_fd[e]   = $fopen($sformatf("%s/eye%0d_slices.txt", out_dir, e), "w");
       counters_fd[e] = $fopen($sformatf("%s/eye%0d_counters.txt", out_dir, e), "w");
       commits_fd[e]  = $fopen($sformatf("%s/eye%0d_commits.txt", out_dir, e), "w");
+      checks_fd[e]   = $fopen($sformatf("%s/eye%0d_checks.txt", out_dir, e), "w");
+      restart_counts(e, 1'b1);
+      irq_seen[e] = '0;
       if (slices_fd[e] == 0 || counters_fd[e] == 0 || commits_fd[e] == 0)
         tb_error($sformatf("cannot open result files in %s", out_dir));
     end
@@ -907,6 +1821,18 @@ module pa_tb_cpu
       shadow_writer(1);
       frame_service();
     join_none
+    checks_on = name_starts(case_name(), "counters_") || name_starts(case_name(), "err_") ||
+        name_starts(case_name(), "soak_") || name_starts(case_name(), "resetl_") ||
+        name_starts(case_name(), "layer_");
+    clear_test = name_starts(case_name(), "counters_");
+    if (checks_on) begin
+      tb_note("counter, interrupt and debug checks enabled");
+      fork
+        counter_service();
+        debug_service();
+        blank_service();
+      join_none
+    end
   end
 
   final begin
@@ -914,6 +1840,7 @@ module pa_tb_cpu
       if (slices_fd[e] != 0) $fclose(slices_fd[e]);
       if (counters_fd[e] != 0) $fclose(counters_fd[e]);
       if (commits_fd[e] != 0) $fclose(commits_fd[e]);
+      if (checks_fd[e] != 0) $fclose(checks_fd[e]);
     end
   end
 

@@ -36,6 +36,8 @@ module pa_tb_panel
   int dump_fd;
   int dump_frame;
   int frame_quads;
+  int tail_quads;
+  bit [29:0] fallback;
   bit streaming;
   bit enable_known;
   bit enable_at_start;
@@ -50,6 +52,8 @@ module pa_tb_panel
     dump_fd = 0;
     dump_frame = -1;
     frame_quads = 0;
+    tail_quads = 0;
+    fallback = '0;
     streaming = 1'b0;
     enable_known = 1'b0;
     enable_at_start = 1'b0;
@@ -73,6 +77,7 @@ module pa_tb_panel
     end
     stream_state[frame_key(EYE, dump_frame)] = complete ? 2 : 1;
     stream_quads[frame_key(EYE, dump_frame)] = frame_quads;
+    fallback_tail_quads[frame_key(EYE, dump_frame)] = tail_quads;
     streaming = 1'b0;
   endfunction
 
@@ -126,6 +131,8 @@ module pa_tb_panel
               tb_error($sformatf("%s frame streamed although the eye was disabled", tag()));
             streaming = 1'b1;
             frame_quads = 0;
+            tail_quads = 0;
+            fallback = 30'(tb_case.eye[EYE].reg_get('h02C, 32'h0));
             dump_frame = ref_frame;
             stream_state[frame_key(EYE, dump_frame)] = 1;
             dump_fd = $fopen($sformatf("%s/eye%0d_frame%0d.hex", out_dir, EYE, ref_frame), "w");
@@ -146,6 +153,8 @@ module pa_tb_panel
               tb_error($sformatf("%s eol is %0b", tag(), eol_q));
             if (valid_q) begin
               frame_quads++;
+              if (data_q == {4{fallback}}) tail_quads++;
+              else tail_quads = 0;
               if (dump_fd != 0) $fwrite(dump_fd, "%030h\n", data_q);
             end
           end else if (valid_q) begin

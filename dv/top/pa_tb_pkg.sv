@@ -13,7 +13,7 @@ package pa_tb_pkg;
   localparam longint DISP_PERIOD_PS = 4310;
   localparam int MEM_WORD_BITS = 21;
   localparam int SLICE_LINES = 32;
-  localparam int COUNTERS = 20;
+  localparam int COUNTERS = 23;
   localparam int ERROR_LIMIT = 40;
 
   // Global registers
@@ -115,7 +115,10 @@ package pa_tb_pkg;
       16:      return "PREFETCH_FILLS";
       17:      return "LOOKUP_STALLS";
       18:      return "TICKET_WAITS";
-      default: return "QUADS_OUT";
+      19:      return "QUADS_OUT";
+      20:      return "PF_LOOKUPS";
+      21:      return "PF_DUPLICATES";
+      default: return "PF_LATE";
     endcase
   endfunction
 
@@ -130,6 +133,7 @@ package pa_tb_pkg;
   function automatic int shadow_offset(string name);
     case (name)
       "COMMIT":         return 'h000;
+      "PREFETCH":       return 'h004;
       "EB_BASE_LO":     return 'h010;
       "EB_BASE_HI":     return 'h014;
       "HDR_BASE_LO":    return 'h018;
@@ -163,7 +167,7 @@ package pa_tb_pkg;
     for (int eye = 0; eye < EYES; eye++) begin
       int offset = int'(word) - int'(eye_base(eye));
       if (offset >= 0 && offset < 'h1000) begin
-        if (offset == 'h000) return 1'b1;
+        if (offset == 'h000 || offset == 'h004) return 1'b1;
         if (offset >= 'h010 && offset <= 'h054) return 1'b1;
         if (offset >= 'h060 && offset <= 'h074) return 1'b1;
         if (offset >= 'h080 && offset <= 'h094) return 1'b1;
@@ -376,14 +380,15 @@ package pa_tb_pkg;
           end
         end
         "commit_lead": begin
-          if ($sscanf(
-                  line, "%s %d %d %d %d", key, eye_index, a, b, c
-              ) != 5 || eye_index < 0 || eye_index >= EYES) begin
+          // An optional tag picks one of several commits of the slice
+          count = $sscanf(line, "%s %d %d %d %d %d", key, eye_index, a, b, c, d);
+          if ((count != 5 && count != 6) || eye_index < 0 || eye_index >= EYES) begin
             bad_line(path, number, text);
           end else begin
             bit found = 1'b0;
             foreach (eye[eye_index].poses[i]) begin
-              if (eye[eye_index].poses[i].frame == a && eye[eye_index].poses[i].slice == b) begin
+              if (eye[eye_index].poses[i].frame == a && eye[eye_index].poses[i].slice == b &&
+                  (count == 5 || eye[eye_index].poses[i].tag == d)) begin
                 eye[eye_index].poses[i].has_lead = 1'b1;
                 eye[eye_index].poses[i].lead = c;
                 found = 1'b1;
@@ -474,6 +479,8 @@ package pa_tb_pkg;
             bad_line(path, number, text);
           else eye[eye_index].swap_lead[a] = b;
         end
+        // Read by the frame comparison only
+        "amplify": ;
         default: bad_line(path, number, text);
       endcase
     endfunction
@@ -531,6 +538,8 @@ package pa_tb_pkg;
   // Per-frame results, keyed by frame_key()
   int stream_state[int];
   int stream_quads[int];
+  // Trailing run of quads in the fallback color, per streamed frame
+  int fallback_tail_quads[int];
   int underflow_irqs[int];
   longint bytes_read[int];
   bit stall_started[int];

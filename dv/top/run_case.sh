@@ -55,10 +55,15 @@ if [ "$file_list" = dv/top/top.f ]; then
   fi
 fi
 
+# PA_TOP_PREBUILT=1 runs the model already in the build folder as it is, so
+# that long runs started side by side are not rebuilt under each other.
 # Verilator skips identical inputs, so only a source change rebuilds. The
 # lock keeps parallel cases from building into the same folder at once.
 # The generated model is large, and gcc takes far longer at its default -Os
 # than at -O1, so the fast objects are built at -O1.
+if [ "${PA_TOP_PREBUILT:-0}" = 1 ]; then
+  [ -x "$obj/tb_top" ] || fail "no prebuilt model in $obj"
+else
 (
   flock 9 || exit 1
   verilator --binary --timing --assert -Wno-fatal \
@@ -67,22 +72,31 @@ fi
     --Mdir "$obj" -o tb_top -j "$build_jobs" --build-jobs "$build_jobs" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1" \
     > "$build/build.log" 2>&1
 ) 9> "$build/build.lock" || fail "build, see $build/build.log"
+fi
 
 # ----------------------------------------------------------------------------
 # Run and compare
 # ----------------------------------------------------------------------------
 
+sim_start=$(date +%s)
 timeout "$sim_timeout" "$obj/tb_top" \
   +case_dir="$case_dir" +out_dir="$out_dir" +seed="$seed" \
   +verilator+seed+"$seed" +verilator+rand+reset+2 > "$out_dir/sim.log" 2>&1
 sim_status=$?
+sim_seconds=$(($(date +%s) - sim_start))
+[ "$sim_status" -eq 124 ] && echo "top-$case_name: simulation timed out after $sim_timeout s"
 grep -q "^TB PASS" "$out_dir/sim.log" || sim_status=1
 
+compare_start=$(date +%s)
 "$python" dv/model/pa_compare.py "$case_dir" "$out_dir" > "$out_dir/compare.log" 2>&1
 compare_status=$?
+compare_seconds=$(($(date +%s) - compare_start))
 
 grep "ERROR\|TB PASS\|TB FAIL" "$out_dir/sim.log" | head -20
 cat "$out_dir/compare.log"
+
+figures=$(sed -n 's/^figures: //p' "$out_dir/compare.log")
+echo "top-$case_name: ${figures:-no figures}; simulation $sim_seconds s, compare $compare_seconds s"
 
 if [ "$sim_status" -ne 0 ] || [ "$compare_status" -ne 0 ]; then
   fail "simulation $sim_status, compare $compare_status, logs in $out_dir"

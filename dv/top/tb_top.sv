@@ -308,6 +308,40 @@ module tb_top;
   );
 
   // ==========================================================================
+  // Read address log
+  // ==========================================================================
+
+  // Every accepted read with the display position of its clock, from which
+  // the comparison derives the prefetch lead. Before the reference is
+  // anchored the position is its estimate, within 64 display clocks.
+  int read_log_fd[EYES];
+
+  initial begin
+    wait (case_loaded);
+    for (int e = 0; e < EYES; e++) begin
+      read_log_fd[e] = $fopen($sformatf("%s/eye%0d_reads.txt", out_dir, e), "w");
+      if (read_log_fd[e] == 0) tb_error($sformatf("cannot write the read log of eye %0d", e));
+    end
+  end
+
+  function automatic void log_read(int eye, logic [5:0] id, logic [39:0] address,
+                                   logic [7:0] length);
+    if (read_log_fd[eye] == 0) return;
+    $fwrite(read_log_fd[eye], "%0d %0d %0d %0d %0d %0d %0d %0d\n", now_ps() / 1000, disp_frame,
+            disp_running ? active_line() : -100000, disp_col, id, address,
+            length + 1, disp_running);
+  endfunction
+
+  always @(posedge clk_core) begin
+    if (rst_core_n && m0_arvalid && m0_arready) log_read(0, m0_arid, m0_araddr, m0_arlen);
+    if (rst_core_n && m1_arvalid && m1_arready) log_read(1, m1_arid, m1_araddr, m1_arlen);
+  end
+
+  final begin
+    for (int e = 0; e < EYES; e++) if (read_log_fd[e] != 0) $fclose(read_log_fd[e]);
+  end
+
+  // ==========================================================================
   // Port rules during core reset
   // ==========================================================================
 
