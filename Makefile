@@ -45,7 +45,7 @@ UNIT_FLAGS := --binary --timing --assert -Wno-fatal --timescale 1ps/1ps \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1"
 UNIT_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: all lint elab test unit model occupancy content mutants clean print-builds
+.PHONY: all lint elab test unit model occupancy content mutants synth clean print-builds
 
 all: lint elab test
 
@@ -154,10 +154,65 @@ content:
 	$(PYTHON) dv/model/pa_content.py --out build/content
 
 # ============================================================================
+# Release runs
+# ============================================================================
+# Full-size cases, run side by side outside CI. Each prints its result and
+# one line of figures.
+RELEASE_JOBS    ?= $(JOBS)
+RELEASE_TIMEOUT ?= 43200
+
+release:
+	@mkdir -p build/release
+	@cd dv/tests/cases && ls release_*.case | sed 's/\.case$$//' > ../../../build/release/cases.txt
+	@status=0; \
+	xargs -P $(RELEASE_JOBS) -I {} bash -c \
+	  'PA_TOP_BUILD=build/release PA_TOP_BUILD_JOBS=$(VERILATOR_JOBS) PA_TOP_TIMEOUT=$(RELEASE_TIMEOUT) \
+	   dv/top/run_case.sh {} > build/release/{}.log 2>&1; rc=$$?; grep "^top-" build/release/{}.log; exit $$rc' \
+	  < build/release/cases.txt || status=1; \
+	exit $$status
+
+# ============================================================================
 # Mutants
 # ============================================================================
 mutants:
 	@scripts/mutant_run.sh dv/mutants.tsv
+
+# ============================================================================
+# Synthesis
+# ============================================================================
+# Runs the OpenROAD flow's synthesis step on ASAP7 for each top in
+# SYNTH_TOPS and then the slow-corner timing report. Not part of CI. One eye
+# (pa_eye_flat) and the shared units (pa_shared_flat) are synthesized apart,
+# because the whole top takes too long for one run.
+SYNTH_TOPS      ?= pa_eye_flat pa_shared_flat
+SYNTH_MEM_LIMIT ?= 8589934592
+SYNTH_WORK      := $(CURDIR)/build/synth
+SYNTH_SECTIONS  := "Cells and area per unit" "Worst slack per clock" "Worst paths" \
+	"Worst failing path per unit pair" "Worst path detail" "End of report"
+
+synth:
+	@if [ -z "$${FLOW_HOME:-}" ] || [ ! -f "$${FLOW_HOME}/Makefile" ]; then \
+	  echo "synth: FLOW_HOME does not name the OpenROAD flow folder"; exit 1; fi
+	@mkdir -p $(SYNTH_WORK)
+	@for top in $(SYNTH_TOPS); do \
+	  flow="$(MAKE) --no-print-directory -C $$FLOW_HOME DESIGN_CONFIG=$(CURDIR)/syn/config.mk"; \
+	  flow+=" WORK_HOME=$(SYNTH_WORK) PA_SYNTH_TOP=$$top NUM_CORES=2"; \
+	  log=$(SYNTH_WORK)/$$top; \
+	  echo "synth: $$top"; \
+	  $$flow clean_synth > $$log.synth.log 2>&1; \
+	  /usr/bin/time -o $$log.time -f "%e %M" prlimit --as=$(SYNTH_MEM_LIMIT) $$flow synth >> $$log.synth.log 2>&1 \
+	    || { grep -E "ERROR|Error" $$log.synth.log | head -20; echo "synth: synthesis of $$top failed"; exit 1; }; \
+	  read seconds peak < $$log.time; \
+	  $$flow run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing > $$log.timing.log 2>&1 \
+	    || { tail -20 $$log.timing.log; echo "synth: timing of $$top failed"; exit 1; }; \
+	  sed -n '/^==== Cells and area per unit ====$$/,/^==== End of report ====$$/p' $$log.timing.log > $$log.rpt; \
+	  for section in $(SYNTH_SECTIONS); do \
+	    grep -q "^==== $$section ====$$" $$log.rpt \
+	      || { echo "synth: section '$$section' is missing from the $$top report"; exit 1; }; \
+	  done; \
+	  sed '/^==== Worst path detail ====$$/,$$d' $$log.rpt; \
+	  echo "synth: $$top synthesized in $$seconds s with a peak of $$((peak / 1024)) MB"; \
+	done
 
 clean:
 	rm -rf build

@@ -1,0 +1,63 @@
+# ============================================================================
+# constraints.sdc : clocks and port delays, ASAP7 units (ps, fF)
+# ============================================================================
+
+# ============================================================================
+# Clocks
+# ============================================================================
+create_clock -name clk_core -period 3125 [get_ports clk_core]
+create_clock -name clk_disp -period 4310 [get_ports clk_disp]
+
+set core_period [get_property [get_clocks clk_core] period]
+set disp_period [get_property [get_clocks clk_disp] period]
+
+# Every signal between the domains passes a two-flop synchronizer, either
+# alone or as a gray-coded pointer of the dual-clock FIFO, and the two clocks
+# come from unrelated sources. No path between them is a single-cycle
+# transfer, so the domains are timed as asynchronous groups.
+set_clock_groups -asynchronous \
+  -group [get_clocks clk_core] \
+  -group [get_clocks clk_disp]
+
+# ============================================================================
+# Port delays
+# ============================================================================
+# Display-domain ports are the pixel streams (pix*), the display reset and,
+# on the synthesis wrappers, the display timing signals (disp_*). Every other
+# data port is in the core domain.
+set disp_inputs  {}
+set disp_outputs {}
+foreach port [get_ports -quiet {disp_* pix* rst_disp_n}] {
+  if {[get_property $port direction] eq "input"} {
+    lappend disp_inputs $port
+  } else {
+    lappend disp_outputs $port
+  }
+}
+set core_inputs  [delete_from_list [all_inputs -no_clocks] $disp_inputs]
+set core_outputs [delete_from_list [all_outputs] $disp_outputs]
+
+set input_max_fraction  0.30
+set input_min_fraction  0.02
+set output_max_fraction 0.30
+set output_min_fraction 0.01
+
+set_input_delay  -clock clk_core -max [expr {$core_period * $input_max_fraction}]  $core_inputs
+set_input_delay  -clock clk_core -min [expr {$core_period * $input_min_fraction}]  $core_inputs
+set_output_delay -clock clk_core -max [expr {$core_period * $output_max_fraction}] $core_outputs
+set_output_delay -clock clk_core -min [expr {-$core_period * $output_min_fraction}] $core_outputs
+
+if {[llength $disp_inputs] > 0} {
+  set_input_delay -clock clk_disp -max [expr {$disp_period * $input_max_fraction}] $disp_inputs
+  set_input_delay -clock clk_disp -min [expr {$disp_period * $input_min_fraction}] $disp_inputs
+}
+if {[llength $disp_outputs] > 0} {
+  set_output_delay -clock clk_disp -max [expr {$disp_period * $output_max_fraction}] $disp_outputs
+  set_output_delay -clock clk_disp -min [expr {-$disp_period * $output_min_fraction}] $disp_outputs
+}
+
+# ============================================================================
+# Port drive and load
+# ============================================================================
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 3.9 [all_outputs]
