@@ -25,29 +25,36 @@ DR-1  A tile reached only through the      high     Table insertion sets a held 
       recent-tile table is evicted while            its write-back clears it, victims    unit-cache (full_set, full_set_random,
       a quad still needs it                         skip held slots                      assertion that no victim is held or
                                                                                          pinned)
-DR-2  Header sectors thrash at roll 10     high     One-byte headers in 32-byte sectors  fetch amplification at roll 10 and full
-      degrees                                       of 8 x 4 tiles, 128-sector header    size: not yet (release run, needs the
-                                                    cache, header prefetch               prefetcher)
+DR-2  Header sectors thrash at roll 10     high     One-byte headers in 32-byte sectors  top-roll10_s08_raw, top-roll10_s13_raw
+      degrees                                       of 8 x 4 tiles, 128-sector header    (amplification at roll 10 on the 768
+                                                    cache, header prefetch               window), full size: not yet (make
+                                                                                         release did not complete)
 DR-3  Demand and prefetch allocate the     high     One in-order allocation stage per    make model (lookup pipeline model),
       same tile or victim in one set                half, merge on tile, replay on set,  unit-cache (demand_prefetch)
                                                     in-flight ways never victims
 DR-4  Pin numbers wrap within a frame      medium   Pins as wide as a frame's quad       unit-cache (frame of 10,240 quads with
                                                     count, cleared by flush              the victim assertion)
-DR-5  An abort leaves stale layer quads    high     Frame start waits for every read,    underflow with an active layer: not yet
-                                                    then clears layer FIFOs and row      (layer fetch not built)
-                                                    state
+DR-5  An abort leaves stale layer quads    high     Frame start waits for every read,    unit-layer_fetch (16 aborts with reads
+                                                    then clears layer FIFOs and row      in flight), top-err_stall_layers
+                                                    state                                (underflow with active layers),
+                                                                                         top-resetl_disp, top-resetl_core,
+                                                                                         next frame exact
 DR-6  A reset of one domain alone leaves   high     Crossings reset as a unit and held   unit-async_fifo, unit-sync,
       the output FIFO pointers disagreeing          until both sides are out of reset    unit-out_fifo, top-reset_core,
-                                                                                         top-reset_disp
+                                                                                         top-reset_disp, top-resetl_core,
+                                                                                         top-resetl_disp
 DR-7  Resynchronization locks onto an      high     2-bit frame number in every entry,   unit-out_fifo, top-late_first_quad,
-      aborted frame's start entry                   discard of other frames, wrong head  top-eye_toggle
+      aborted frame's start entry                   discard of other frames, wrong head  top-eye_toggle, top-pose_step_outside
                                                     at first active clock is underflow
 DR-8  Error slots held for the frame       medium   Error slots and bad sectors are      unit-hdr_cache, unit-axi_fill,
-      conflict with replacement                     replaced like any other              top-tile_error
+      conflict with replacement                     replaced like any other              top-tile_error, top-err_tile_data,
+                                                                                         top-err_header, top-err_hdr_pending,
+                                                                                         top-soak_errors
 DR-9  A commit written in the swap cycle   medium   Swap tests the commit registered in  unit-regs (commit sweep),
       is lost                                       the previous cycle, APB set wins     top-commit_sweep
-DR-10 A pose step leaves a whole tile row  high     Commits restart the prefetcher, and  pose-step tests: not yet (prefetcher not
-      to the two lines after the latch              the pose-change envelope is stated   built)
+DR-10 A pose step leaves a whole tile row  high     Commits restart the prefetcher, and  top-pose_step_inside, top-pose_random,
+      to the two lines after the latch              the pose-change envelope is stated   top-pose_step_outside, top-roll0_raw,
+                                                                                         unit-scan_ahead (restart on commit)
 DR-11 Rounding homography and mesh         high     One exact floor of the sum through   unit-coord_gen (exact against double
       separately misses accuracy                    Q = floor(64 N X / W)                precision with meshes and chromatic
                                                                                          offsets), top-warp_roll
@@ -62,4 +69,14 @@ R2-1  Quads left in the compositor after   high     After an abort the composito
                                                     generator
 R2-2  Tile column mod sets leaves half     high     Set index floor(tx / 2) mod 64       make occupancy (reports both indices)
       the sets of each half unused                  within each half
+DR-14 A column-only set index crowds the   high     Set index (floor(tx / 2) + ty) mod   make occupancy over roll -10 to +10
+      border column in clamp mode: 18 live          64 in the RTL and the occupancy      (fails, 10 live tiles of 8 ways),
+      tiles in one 8-way set at scale 0.8           script, 8 to 10 live tiles per set   make release (release_roll_plus10,
+      and roll 10 degrees                                                                release_roll_minus10 at scale 0.8, not
+                                                                                         completed)
+DR-15 The chromatic spread of a lens mesh  medium   None in the organization, because    make release (release_lens, not
+      exceeds the capacity of a half: 633           the cache size is fixed. Refetches   completed), make occupancy (reports
+      live tiles for 512 slots                      cost amplification, never data or    the lens mesh)
+                                                    progress, and the specification
+                                                    states the limit
 ===== ==================================== ======== ==================================== ==========================================

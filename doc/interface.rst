@@ -365,10 +365,14 @@ k   Name              Counts
                       had allocated and that had not yet completed
 === ================= =========================================================
 
-LOOKUPS, MISSES and PREFETCH_FILLS can count one event in each half in the
-same clock. The second is then counted in a later clock, so these counters
-can lag until the lookup rate falls below one per clock. LOOKUP_STALLS counts
-core clocks in which a quad was offered to the cache and not taken.
+Every counter adds all events of a core clock in that clock, including the
+two events that LOOKUPS, MISSES, PREFETCH_FILLS and PF_LATE can have in one
+clock (one in each directory half). UNDERFLOW_PIXELS adds 4 for each quad
+replaced. LOOKUP_STALLS counts core clocks in which a quad was offered to the
+cache and not taken. A demand lookup counts in PF_LATE when the read stage of
+its directory half (section 17.2) finds the tile in a pending slot that a
+prefetch allocated, or when it merges onto a prefetch allocation of the
+previous clock.
 
 4.2.5 Debug readback
 ~~~~~~~~~~~~~~~~~~~~
@@ -403,8 +407,35 @@ Target Name         Address and result
                     2 B), result bits 159:0 hold the 16 texels of the row pair,
                     texel (row r, column c) in bits 10(8r + c) + 9:10(8r + c)
 2      DIRECTORY    bits 9:0 slot, result the directory entry (section 14.4)
-3      HDR_CACHE    bits 6:0 header cache line, result bits 255:0 the sector
+3      HDR_CACHE    bits 6:0 header cache line, bit 7 status. With bit 7 clear
+                    the result is the sector that the line holds, or zero when
+                    the line is not valid. With bit 7 set the result is the
+                    line status below. ERR is never set.
 ====== ============ ===========================================================
+
+The header cache of an eye has 128 lines in 32 sets of 4 ways. Line l is way
+l mod 4 of set floor(l / 4) and can hold only a header sector whose column
+floor(tx / 8) equals floor(l / 4) modulo 32. A line is invalid, pending while
+its sector read is in flight, valid, or bad when that read returned SLVERR or
+DECERR. The line status is laid out as in the following table.
+
+======= ============ =========================================================
+Bits    Field        Meaning
+======= ============ =========================================================
+1:0     STATE        0 invalid, 1 pending, 2 valid, 3 bad
+2       LOCKED       the sector read is in flight or a fill still waits on
+                     the sector, so the line is not replaced
+13:8    SECTOR_COL   header sector column, floor(tx / 8)
+22:16   SECTOR_ROW   header sector row, floor(ty / 4)
+======= ============ =========================================================
+
+The other bits read zero, and so do SECTOR_COL and SECTOR_ROW of an invalid
+line. The sector that a line holds is at HDR_BASE + 32 (S SECTOR_ROW +
+SECTOR_COL), with S as in section 7.1. A HDR_CACHE read takes place in one core
+clock, at most two clocks after the header cache accepts it, and holds the
+header lookups for those clocks. It sees every header fill of earlier clocks
+and none of its own clock, so a sector that arrives in the clock of the read
+reads as pending with a zero result.
 
 5. Display Timing and Streams
 =============================
@@ -680,10 +711,82 @@ floor(A / 512), the result is
 
   C' = min(16,383, 16 L + floor((C (1,024 - a') + 512) / 1,024)).
 
-An enabled layer's pixels within the active area must total at most 1,024 per
-line over all layers of an eye for full rate. A layer row that fails to read
-is transparent (L = 0 and A = 0) for the whole row and is counted. A row
-fails if any beat of any of its reads returns SLVERR or DECERR.
+The layer registers belong to the shadow set, so a new rectangle, base or
+stride takes effect at the frame start that swaps it in (section 6.2) and
+holds for the whole frame.
+
+10.1.1 Visible part
+~~~~~~~~~~~~~~~~~~~
+
+The visible part of a layer is the part of its rectangle inside the active
+area, which is quad columns below DISP_HACT and lines below DISP_VACT. Only
+the visible part is read and blended. The outcomes at the edges of the active
+area and between layers are given in the following table.
+
+==================================== ===========================================
+Case                                 Outcome
+==================================== ===========================================
+LAYERl_CTRL.enable clear             Nothing is read or blended
+Enabled with qw = 0 or h = 0         As disabled
+qx0 >= DISP_HACT or y0 >= DISP_VACT  As disabled
+qx0 + qw > DISP_HACT                 Columns from DISP_HACT on are neither read
+                                     nor blended
+y0 + h > DISP_VACT                   Rows on lines from DISP_VACT on are neither
+                                     read nor blended
+Layers that overlap                  Every pixel blends each layer that covers
+                                     it, layer 1 first
+Rows that overlap in memory          Every row is read from its own address,
+(LAYERl_STRIDE below 32 qw, or 0)    so shared bytes are read once per row
+==================================== ===========================================
+
+10.1.2 Reads and FIFOs
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each eye reads the visible rows of its enabled layers with the layer IDs of
+section 11. A row is read from its first visible quad as bursts of at most 16
+beats, and a burst ends early at the end of the row, at a 4 KB boundary and at
+the end of a 256-quad piece (section 10.1.3). Every visible quad is read
+exactly once per frame. Reading starts at the flush, in the vertical blanking,
+so the first rows are resident before the first active line.
+
+Each layer has a FIFO of 512 quads. A read is requested as soon as its layer's
+FIFO has room for all of its beats and the layer is fewer than 16 pieces ahead
+of the compositor. When several layers can request, the one whose next read
+belongs to the lowest line goes first, and the lower layer on a tie. A piece
+is passed to the compositor only after its last read has returned, so the FIFO
+holds two pieces of 256 quads, one arriving while the other drains.
+
+At most five layer reads are in flight, so the layer bandwidth is set by the
+number of reads rather than by the number of quads. A visible row of q quads
+takes ceil(q / 16) reads, plus one for each 4 KB boundary or 256-quad piece
+boundary that it crosses. The compositor waits for no layer when the layer
+reads for each line of an eye number at most DISP_HTOT / 48 (16 at full-size
+timing, 4 with DISP_HTOT 195), with read latency uniform between 150 ns and
+1 us. Rows whose widths are multiples of 16 quads then carry 1,024 pixels per
+line at full-size timing. Above this budget the output stays exact, but the
+eye can underflow.
+
+10.1.3 Read errors
+~~~~~~~~~~~~~~~~~~
+
+A visible row is judged in pieces of up to 256 quads from its first visible
+column, so a row of at most 256 visible quads is one piece. If any beat of any
+read of a piece returns SLVERR or DECERR, every quad of the piece is
+transparent (L = 0 and A = 0). A row of at most 256 visible quads is therefore
+transparent as a whole. Other pieces, rows and layers are not affected, and
+the compositor stays aligned because a failed piece still delivers its quads.
+Every read with a failed beat counts once in LAYER_ERRORS and sets
+IRQ_STATUS.LAYER_ERR, so a row with two failed reads counts twice.
+
+10.1.4 Abort and flush
+~~~~~~~~~~~~~~~~~~~~~~
+
+At an abort the layer fetch stops requesting, withdraws a request that has not
+been granted, drops every beat that returns afterwards and offers no quad
+until the next flush. Dropped reads count nothing. The flush waits until no
+read of the eye is in flight (section 6.1), then empties the FIFOs and
+restarts every layer at its first visible row, so no quad of an aborted frame
+reaches a later frame.
 
 10.2 Ordered dither
 -------------------
@@ -721,7 +824,8 @@ Client       IDs      Reads
 tile data    0 to 47  1 to 8 beats at a tile slot, 48 in flight at most
 header       48 to 55 1 beat, one header sector
 mesh rows    56, 57   1 to 16 beats, never crossing a 4 KB boundary
-layer rows   58 to 62 1 to 16 beats, never crossing a 4 KB boundary
+layer rows   58 to 62 1 to 16 beats, never crossing a 4 KB boundary or a
+                      256-quad piece (section 10.1.2), 5 in flight at most
 debug        63       1 beat
 ============ ======== ==========================================================
 
@@ -734,7 +838,12 @@ OKAY. Every beat of a failed read is still accepted.
 Each vertex row of the mesh is read on its own as the 25 or 26 beats that
 cover its 780 bytes, so a beat shared by two rows is read twice. A frame with
 the mesh enabled reads vertex rows 0 to 64 once each, starting at the flush,
-and keeps at most four rows resident.
+and keeps at most four rows resident. The coordinate generator and the
+scan-ahead generator (section 14.8) read the resident rows. A row is replaced
+only after the coordinate generator has released it, and the scan-ahead
+generator reads only cell rows at or after that release. Its probes wait for
+rows not yet resident, so with cells of fewer than about PREFETCH.LEAD + 2
+lines its lead can fall short of PREFETCH.LEAD.
 
 12. Output FIFO and Underflow
 =============================
@@ -798,7 +907,10 @@ Mesh row read error             Zero offsets for every vertex row whose own
                                 read returned a failed beat, counted once per
                                 row, MESH_ERR set. Rows dropped by an abort
                                 report nothing
-Layer row read error            Transparent layer row, counted, LAYER_ERR set
+Layer row read error            The row, or its 256-quad piece, is transparent.
+                                Each failed read counts in LAYER_ERRORS and
+                                sets LAYER_ERR (section 10.1.3). Reads dropped
+                                by an abort report nothing
 Memory stall of 50 us           Underflow in the current frame, clean output
                                 from the next frame
 =============================== ================================================
@@ -814,7 +926,8 @@ memory is read and what a debug read of the directory returns.
 
 The cache holds 1,024 tiles per eye in two halves of 512 slots. Half h holds
 tiles whose column tx has parity h. Each half is 8-way set associative with 64
-sets, and the set of tile (tx, ty) within its half is floor(tx / 2) mod 64.
+sets, and the set of tile (tx, ty) within its half is (floor(tx / 2) + ty)
+mod 64 (section 17.7).
 
 14.2 Slot protocol
 ------------------
@@ -848,6 +961,9 @@ Bits     Field        Meaning
 60       PREFETCHED   filled by prefetch and not yet referenced by demand
 ======== ============ =========================================================
 
+A DIRECTORY read completes within a few clocks also while the eye is aborted,
+and it then returns the entry as the abort left it.
+
 14.5 Lookup windows
 -------------------
 
@@ -874,7 +990,9 @@ otherwise the eligible way with the oldest touch, the lowest way on a tie.
 When every eligible way was touched in the current or the previous line, the
 set holds more live tiles than ways, and the way allocated last in the set is
 taken if it is eligible, so the older residents stay. Prefetches are refused
-while 384 slots are PREFETCHED.
+while 384 slots are PREFETCHED. Before the first demand lookup of a frame no
+slot is live yet, and the limit is then 768 slots, so that the prefetch in
+the blanking can cover the first lines of a frame at full size.
 
 14.7 Sampling
 -------------
@@ -888,6 +1006,165 @@ failed. A texel outside the image in border mode does not set it, and an
 out-of-range pixel never has it set. A debug read of store plane 3 returns
 zero. A directory readback reflects every update up to the clock before its
 response.
+
+14.8 Scan-ahead prefetch
+------------------------
+
+Each eye has a scan-ahead generator that walks the output raster ahead of the
+demand path at the granularity of probes. For every probe it computes a box of
+source texels, requests the header sectors and then the tiles under the box,
+and so fills the cache before the demand lookup of the first quad that needs
+them. Prefetches change only which tiles are resident and when, and never an
+output pixel.
+
+14.8.1 Probes and boxes
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Probe (k, y) stands for output pixels 8k to 8k + 7 of active line y, with k
+from 0 to ceil(DISP_HACT / 2) - 1. Let (sx0, sy0) be the ideal source position
+of section 8.1 at output point (8k, y) and (sx1, sy1) the position at
+(8k + 8, y), both under the pose that the walk uses for line y (section
+14.8.3). For each axis the mesh bounds m_lo and m_hi are the smallest and
+largest offset of that axis, in pixels (the vertex value divided by 64), over
+the three channels, the vertex rows I and I + 1 and the vertex columns J0 to
+J1, where I = floor(y / ch), J0 = floor(8k / cw) and
+J1 = min(64, floor((8k + 7) / cw) + 1). With the mesh disabled both bounds are
+0.
+
+The box of the probe is the texel range given in the following table, for the
+x axis. The y axis is formed in the same way.
+
+============ =================================================================
+Bound        Value
+============ =================================================================
+low          floor(min(sx0, sx1) + m_lo) - 1
+high         floor(max(sx0, sx1) + m_hi) + 2
+============ =================================================================
+
+The segment between the two points holds the image of every pixel of the
+probe because W does not change sign on it, so the box covers the probe
+spacing, every channel, the bilinear footprint (the second texel of a pair)
+and one texel of margin on each side. The generator evaluates the box with
+coarse arithmetic (a reciprocal of about 18 bits), whose error in a bound is
+below half a texel, so the margin covers it. Positions beyond 16,384 pixels
+from the origin are saturated before the bounds are formed.
+
+In clamp mode both bounds of each axis are clamped to the image (0 to Ws - 1,
+0 to Hs - 1). In border mode the box is intersected with the image and can be
+empty. The tiles of the probe are the tiles that hold a texel of the box. A
+probe requests nothing when W < 2^28 at either end of its segment, or when
+its box spans more than 8 tile columns or 8 tile rows. Within the geometry
+envelope of section 16.1 that happens only when the lens mesh parts two
+channels by more than about 40 pixels. Because the box is the union of the
+three channels, a large chromatic spread also requests tiles that lie between
+the channels and that no channel reads.
+
+A testbench can check the box from outside as follows. Every tile that holds
+a texel of the box shrunk by one texel on each side is requested for the
+probe or dropped as a duplicate, and every tile requested for the probe holds
+a texel of the box grown by one texel on each side.
+
+14.8.2 Requests
+~~~~~~~~~~~~~~~
+
+The tiles of a probe pass two duplicate filters before they are requested.
+
+* Line filter. A tile that lay in the box computed for probe (k, y - 1) is
+  dropped when line y - 1 was walked immediately before line y, with no
+  restart or skip in between.
+* Recent filter. Each directory half keeps the last 32 tiles that it
+  accepted as prefetch lookups, and a tile among them is dropped.
+
+Every dropped tile counts once in PF_DUPLICATES, and every prefetch lookup
+that the directory accepts (tile_valid and tile_ready high) counts once in
+PF_LOOKUPS. PF_LOOKUPS can count two in one clock, and PF_DUPLICATES up to
+15, with the rest counted in later clocks.
+
+Before the first tile of a probe is offered, the generator sends the header
+cache every header sector of the probe's tiles that passed the line filter,
+except a sector among the last 16 sectors that it sent. A tile request is
+therefore preceded, in an earlier clock of the same frame, by a header
+prefetch that names a tile of its sector. The header port and both tile ports
+hold valid and the position stable until ready, except at an abort. Tile
+(tx, ty) is offered to half tx mod 2. Requests of one half follow the walk
+order, probe by probe, and the order within a probe and between the halves is
+free.
+
+14.8.3 Walk, lead and pose
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Positions are compared as pixel offsets y 4 DISP_HACT + x. The walk position
+is the next probe (k, y) to evaluate, at offset y 4 DISP_HACT + 8k. The demand
+position D is 4 DISP_HACT line + 4 qx + 4 after the cache accepts quad
+(line, qx) of the frame, and 0 after the flush. LEAD is PREFETCH.LEAD of the
+active set.
+
+The rules of the walk are listed in the following table.
+
+================= =============================================================
+Event             Rule
+================= =============================================================
+Flush             The walk position becomes (0, 0), the filters are emptied
+                  and every request is withdrawn. The walk starts at once,
+                  during the vertical blanking, and does not wait for a latch.
+Lead              Probe (k, y) is evaluated only while its offset is below
+                  D + LEAD 4 DISP_HACT. In steady state the walk stays at this
+                  bound, which is at least 2,048 pixels ahead of the demand
+                  position whenever LEAD 4 DISP_HACT >= 2,048.
+Cap               A tile request waits while tile_ready is low, and the walk
+                  behind it stops. The directory holds tile_ready low while
+                  the PREFETCHED slots are at the cap of section 14.6 (768
+                  before the frame's first demand lookup, 384 after it), so
+                  the walk pauses at the cap.
+Rate              At most one probe per core clock (8 output pixels), twice
+                  the rate at which the demand path takes pixels.
+Pose              A probe of line y uses entry floor(y / 32) mod 2 of the
+                  latched pose table when slice floor(y / 32) is latched, and
+                  the committed pose of the mailbox otherwise.
+Pose commit       In the clock after a POSE_COMMIT write, if the walk position
+                  is at or beyond line 32 n, it moves back to (0, 32 n), where
+                  n is the number of slices latched, counting a latch whose
+                  latch cycle was the clock of the write. A walk position
+                  before that line is kept.
+Skip forward      When D passes the walk position, the walk moves to the
+                  first probe at or after D. Skipped probes are never walked.
+Mesh rows         A probe waits until its mesh cell row is resident. A probe
+                  whose cell row the coordinate generator has released
+                  requests nothing.
+Abort             No request is offered from the clock after abort rises
+                  until the next flush, and an offered request is withdrawn.
+LEAD of 0         The generator makes no request in the frame.
+End of frame      The walk stops after probe (ceil(DISP_HACT / 2) - 1,
+                  DISP_VACT - 1).
+================= =============================================================
+
+A restart, a skip or a new frame leaves the walk behind its lead bound. It
+then regains the bound at up to 8 pixels per clock against the 4 pixels per
+clock of the demand path. Probes evaluated before a restart or a skip still
+complete their requests, in walk order, ahead of the probes after it.
+
+The ports of the generator (pa_scan_ahead) are listed in the following table.
+The interfaces are those of the eye's units.
+
+================= ====== ======================================================
+Port              Dir    Description
+================= ====== ======================================================
+frame             in     frame interface (flush, run, abort)
+slices_latched    in     slices latched in the frame, from the frame control
+cfg, disp         in     active configuration and display timing
+slice_latch       in     latch pulse and slice number from the register file,
+latch_slice              in the clock in which the pose table has taken it
+pose              in     latched pose table, entry s mod 2 for slice s
+pose_committed    in     committed pose of the mailbox
+pose_commit       in     pulse in the clock after a POSE_COMMIT write
+mesh              both   scan port of the mesh row buffer
+mesh_release      in     lowest cell row still held by the coordinate generator
+demand            in     quad stream into the cache (valid, ready, line, qx)
+pref              out    tile prefetches per half and header prefetches
+cnt_pf_lookup     out    prefetch lookups accepted in the previous clock
+cnt_pf_duplicate  out    tiles dropped by the filters, registered and paced
+                         at up to 15 a clock
+================= ====== ======================================================
 
 15. Requests That Meet
 ======================
@@ -911,6 +1188,10 @@ Fill write and sampler read on one bank           the fill writes, the sampler w
 Debug read of the store and sampler read          the debug read takes one clock, the sampler
                                                   waits one clock
 Debug read and fill write on one bank             the fill writes, the debug read waits
+Debug read of a header cache line and the fill    the read sees the line as before the fill
+of its sector, same clock                         (pending, result zero)
+Debug read of the header cache and header         the lookups wait for the read, at most
+lookups                                           two clocks
 Responses of different IDs                        any order and interleave, free
 Tile fills of one eye                             complete in ticket order
 ================================================= =============================================
@@ -934,9 +1215,31 @@ gives a step of 1.23 across and 0.22 down.
 The engine is specified not to underflow at full size and 96 Hz, with all-raw
 tiles and AXI latency of 150 ns to 1 us, for roll up to 10 degrees and scale 0.8
 to 1.3, when every slice's latched pose either was committed at least 4 line
-times before its latch, or displaces every source position of the slice's
-first 4 lines by at most 8 texels from the pose committed 4 line times before
-the latch.
+times and at least 13.5 us before its latch, or displaces every source
+position of the slice's first 4 lines by at most 8 texels from the pose
+that was committed at the earlier of the two bounds. The two bounds agree at
+full size. The time bound
+applies on its own at shorter lines, because the fetch of a new tile row is
+limited by memory latency and port rate and not by the line time.
+
+16.3 Fetch amplification
+------------------------
+
+The fetch amplification of one frame of one eye is the number of bytes read
+by the eye's tile data and header reads whose address is accepted between the
+frame's start and the next frame start, divided by the stored size of the
+frame's footprint. The footprint is the set of distinct tiles that hold a
+texel read by the bilinear filter of section 9 for any channel of any pixel of
+the frame that is not out of range. All four texels of a pixel count, whatever
+their weights, and in clamp mode they count after the clamp. In border mode a
+texel outside the image counts for no tile. The stored size of a tile is 32
+bytes times the sector count in its header. Mesh, layer and debug reads are
+not counted.
+
+Under the conditions of section 16.2, with the lens mesh disabled, the
+amplification of every frame is at most 1.15. With a lens mesh whose channels
+part far enough that the live tiles exceed a cache half (section 17.7), tiles
+can be fetched again within a frame, and the amplification is not bounded.
 
 17. Tile Cache Protocol
 =======================
@@ -983,15 +1286,18 @@ Stage    Work
 Issue    recent-tile table probe for demand references, then one request is
          chosen: a replayed request first, then demand, then debug, then
          prefetch
-Read     the set of the request is read
-Write    the request is compared with the set as read and with the result of
-         the previous write stage, decided and written
+Read     the set of the request is read, its tag is matched against the ways
+         and a victim is chosen among the eligible ways
+Write    the request is compared with the result of the previous write stage,
+         decided and written
 ======== =====================================================================
 
 The write of the previous clock is the only allocation or pin that the read
-stage could not see, so the write stage keeps that result (set, tag, way,
-allocation and ticket) and decides by the first case that applies in the
-following table.
+stage could not see. That write takes place in the clock of the read, so the
+read stage leaves out of the victim choice the way that the write stage hits
+in the same set. The write stage keeps the result of the previous write (set,
+tag, way, allocation and ticket) and decides by the first case that applies
+in the following table.
 
 ================================================== ===========================
 Case                                               Outcome
@@ -1007,6 +1313,14 @@ Demand miss, no eligible way or no room            replay and stall
                                                    write-back
 Prefetch miss, no eligible way, no room or at cap  dropped
 ================================================== ===========================
+
+Each half queues its allocations in a fill queue of 4 entries. A half takes
+a prefetch lookup only while that queue has room for it and for every request
+queued ahead of it in the half, and while the PREFETCHED slots are below the
+limit of section 14.6 (768 until the first demand lookup of the frame, 384
+after it). A prefetch miss therefore never finds the fill queue full, and
+it is dropped only when the set has no eligible way or when prefetch
+allocations ahead of it reached the limit.
 
 A replayed request reads its set again in the next clock, and every request
 behind it in the half is read again after it, so requests leave the write
@@ -1095,39 +1409,77 @@ fill is not replaced.
 17.7 Set index and occupancy
 ----------------------------
 
-Within a half the set of a tile is (tile column >> 1) mod 64. The column
-modulo 64 would leave half the sets of each half unused, because a half holds
-only one column parity. The index was checked by ``make occupancy``, which
-counts the tiles live in each set between the sampler's position and a point
-4 lines and 2,048 pixels ahead of it. The sweep covers output and source
-3072 x 3072, roll 0 to 10 degrees in steps of 0.5, scale 0.8 to 1.3 in steps
-of 0.1, a barrel mesh of 40 pixels at the corner, R and B scaled by +0.5 % and
--0.5 % about the center, clamp mode and 8 consecutive sampler lines at 5
-places in the frame, at steps of 512 pixels. The worst set over roll at each
-scale is given in the following table, for the index above (b), for column
-mod 64 (a) and for ((column >> 1) + row) mod 64 (c).
+Within a half the set of tile (tx, ty) is (floor(tx / 2) + ty) mod 64. The
+column pair floor(tx / 2) is taken because a half holds only one column
+parity. The row is added because in clamp mode the part of a line beyond the
+source edge collapses onto the border tile column, and a column-only index puts
+the rows of that column into one set. The two tiles of a channel window in
+one half (one column, two rows) always fall in different sets, so a quad holds
+at most 3 ways of a set.
 
-===== ======= ======= =======
-Scale (a)     (b)     (c)
-===== ======= ======= =======
-0.8   31      22      13
-0.9   25      16      12
-1.0   21      14      12
-1.1   24      13      14
-1.2   23      12      12
-1.3   19      12      12
-===== ======= ======= =======
+``make occupancy`` counts the tiles live in each set between the sampler's
+position and a point 4 lines and 2,048 pixels ahead of it, in clamp mode. It
+sweeps output and source 3072 x 3072, roll -10 to +10 degrees in steps of 0.5,
+scale 0.8 to 1.3 in steps of 0.1, and 8 consecutive sampler lines at 5 places
+in the frame at steps of 512 pixels. The sweep runs once with the identity
+mesh, which is the target condition, and once with a lens mesh, a barrel of 40
+pixels at the corner with R and B scaled by +0.5 % and -0.5 % about the
+center. The check passes when the index above holds at most 8 live tiles per
+set with the identity mesh and every 32-pixel run of the lookup holds at most
+8 tiles of one set (section 17.3). It reports the worst set per scale for each
+candidate index, the live tiles of the fuller half, the worst set per roll for
+the index above and the number of poses (of 246 per mesh) whose worst set
+exceeds 8 ways.
 
-Index (b) exceeds 8 ways, and ``make occupancy`` fails. Two effects cause
-this. At scales below 1 the clamp maps the rows of a line beyond the source
-edge onto one tile column, which puts up to 15 of them in one set. At the top
-and bottom of the frame the chromatic spread adds tile rows, and a half then
-has up to 633 live tiles for its 512 slots. Index (c) spreads the clamped
-column, but no index can fit 8 ways while the live band exceeds the half.
-Overflow costs refetches and not correctness, because replacement keeps the
-older residents of a crowded set, and progress depends only on the bound of
-section 17.3, which holds with 4 tiles. The set index, the prefetch lead and
-the cache size are therefore open.
+The candidates are functions of the column pair p = floor(tx / 2) and the row
+r, taken mod 64: (a) p, (b) p + r, (c) p - r, (d) p + 2r, (e) p + floor(r / 2),
+(f) 3p + r and (g) p + 3r. Index (b) is the one above. The worst set over roll
+with the identity mesh is given in the following table.
+
+===== ==== ==== ==== ==== ==== ==== ==== =========
+Scale (a)  (b)  (c)  (d)  (e)  (f)  (g)  Half
+===== ==== ==== ==== ==== ==== ==== ==== =========
+0.8   18   10   10   12   10   10   64   392
+0.9   14   10   10   12   10   10   64   384
+1.0   11   10   10   11   10   10   64   384
+1.1   8    9    9    10   8    9    58   350
+1.2   6    8    8    8    7    8    53   322
+1.3   6    8    8    8    6    8    49   296
+Over  63   29   30   40   24   35   54
+===== ==== ==== ==== ==== ==== ==== ==== =========
+
+The worst set over roll with the lens mesh is given in the following table.
+
+===== ==== ==== ==== ==== ==== ==== ==== =========
+Scale (a)  (b)  (c)  (d)  (e)  (f)  (g)  Half
+===== ==== ==== ==== ==== ==== ==== ==== =========
+0.8   22   16   16   18   14   16   64   620
+0.9   16   15   15   17   14   14   64   575
+1.0   14   13   13   15   13   11   64   531
+1.1   13   14   15   16   13   14   59   633
+1.2   12   14   14   16   14   13   54   548
+1.3   12   12   12   14   12   11   50   482
+Over  246  245  245  245  243  228  246
+===== ==== ==== ==== ==== ==== ==== ==== =========
+
+In both tables Half is the largest number of live tiles in one half of 512
+slots and Over the number of poses whose worst set exceeds 8 ways. No
+candidate fits 8 ways at scales 0.8 to 1.0. Index (e) has fewer poses over 8
+ways, but it puts both tiles of a channel window into one set, so a quad could
+hold 6 ways of a set, and (b) was kept. With the identity mesh (b) holds up to
+10 live tiles in a set at roll -9 to -6 degrees and up to 9 at roll +9.5 and
++10 degrees, at scales 0.8 to 1.0, and ``make occupancy`` fails. There a set
+collects a short diagonal run of the live band from each of the three blocks
+of 64 column pairs. The runs of the lookup hold at most 4 tiles of one set.
+
+With the lens mesh a half holds up to 633 live tiles for its 512 slots, at the
+top and bottom of the frame where the chromatic spread adds tile rows, so no
+index fits. This is a capacity limit of the cache. Replacement then evicts
+tiles between their first and last channel's use and they are fetched again,
+which costs fetch amplification but never data or progress, because a victim
+is never pinned, held or pending, replacement keeps the older residents of a
+crowded set and progress depends only on the bound of section 17.3. The same
+holds for a set over 8 ways with the identity mesh.
 
 17.8 Model checking
 -------------------
@@ -1154,7 +1506,12 @@ The message model keeps one set, because two sets did not finish within 10
 minutes. Neither model covers replacement order (any eligible way is tried),
 AXI IDs and beats, the decoder or the store banks. The pipeline model leaves
 out read errors, abort and debug reads, and its inputs keep to the progress
-bound of section 17.3.
+bound of section 17.3. The pipeline model chooses the victim in the write
+stage from the set as read, leaving out the way of the previous hit. The RTL
+makes the same choice one clock earlier in the read stage, leaving out the
+way that the concurrent write stage hits, which is the same way, so the model
+still describes the pipeline. The set index does not enter the models,
+because they keep one set.
 
 Each trace that the models found while these rules were settled is kept as a
 directed test case, with the rule that it led to, as listed in the following

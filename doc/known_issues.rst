@@ -9,64 +9,103 @@ Paita-LSR Known Issues
 1. Open Items
 =============
 
-Each item below is a missed target, a failing test, a feature that is not
-built or a weakness found by analysis. Figures name the make target or test
-that measured them.
+Each item below is a missed target, a failing test, a check that was not run
+or a weakness found by analysis. Figures name the make target or test that
+measured them. Tests that fail are listed in dv/known_failing.txt, so that
+make test reports them without failing.
 
 The items are listed in the following table.
 
 ===== ============================================ ===========================================
 ID    Item                                         Reason and figure
 ===== ============================================ ===========================================
-K-1   Scan-ahead prefetcher (pa_scan_ahead) not    Nothing is prefetched, and the header
-      built                                        prefetch port of the header cache is idle.
-                                                   The demand path alone must fetch a tile row
-                                                   inside the 2-line pose lead, so the CI cases
-                                                   run with 40 to 160 ns of AXI latency instead
-                                                   of 150 ns to 1 us. At 150 ns to 1 us the
-                                                   first line of a 768 x 768 identity frame
-                                                   underflows (seen in a top-level run of
-                                                   identity_modes)
-K-2   Layer fetch (pa_layer_fetch) not built       The compositor's blend datapath is tested
-                                                   in unit-compositor only. An enabled layer
-                                                   never delivers quads, so the eye stalls and
-                                                   underflows. LAYERn_CTRL must stay clear
-K-3   Release tests not run                        Zero underflow over three full-size frames,
-                                                   fetch amplification at most 1.15 and the
-                                                   full-size accuracy run need the prefetcher
-                                                   and were not run
+K-1   Release runs not completed                   make release holds four full-size cases
+                                                   (roll 0, +10 and -10 degrees, and the lens
+                                                   mesh with chromatic spread). None finished
+                                                   three frames, so zero underflow over three
+                                                   frames, amplification at most 1.15 and the
+                                                   full-size accuracy run are not measured.
+                                                   Partial runs on an older tree showed no
+                                                   underflow through line 1,416 (roll 0) and
+                                                   about line 950 (roll +10 and -10) of frame 0
+K-2   Prefetched tiles evicted before first use    An unreferenced prefetched slot ages from
+                                                   the line of its allocation, so in a set
+                                                   with more than 8 live tiles it is the first
+                                                   victim and is read again. top-pose_step_inside
+                                                   fails on this (eye 1 frame 1 underflows at
+                                                   line 320, roll -10, scale 0.8)
+K-3   Layer read rate below the pixel budget for   The layer fetch sustains about DISP_HTOT / 48
+      narrow rows                                  reads per line (4 at the 768 window), so rows
+                                                   narrower than 16 quads can underflow inside
+                                                   the 1,024-pixel budget. top-layer_overlap
+                                                   fails (eye 1 underflows at line 303). With
+                                                   every read at exactly 1 us even full 16-beat
+                                                   rows fall short (4,307 and 7,361 compositor
+                                                   wait clocks in a unit-layer_fetch variant)
 K-4   Cache lookup rate below one quad per clock   unit-cache_rate: 0.987 quads per clock warm
-      at the geometry limit                        and 0.955 cold at 2 texels across and 0.67
+      at the geometry limit                        and 0.919 cold at 2 texels across and 0.67
                                                    down, because line starts need up to 12
                                                    directory lookups. Listed as known failing
-K-5   AXI port below one beat per clock at the     unit-axi_fill: 0.860 R beats per clock at
-      worst latency                                150 ns to 1 us (1.000 at 150 to 310 ns). The
-                                                   48-entry fill ring releases in ticket order,
-                                                   so finished tiles wait behind a slow head
-                                                   read and the ring is full 65 % of the time
-K-6   Set occupancy above the ways                 make occupancy fails: up to 22 live tiles
-                                                   in one set of 8 ways at roll 10 degrees and
-                                                   scale 0.8, and up to 633 live tiles for a
-                                                   half of 512 slots with the chromatic spread
-                                                   at the top and bottom of the frame. Overflow
-                                                   costs refetches, not data. Set index,
-                                                   prefetch lead and cache size are open
-K-7   Header cache debug readback                  The HDR_CACHE target of the debug window
-                                                   completes with ERR
-K-8   Timing not closed                            No synthesis or layout run was made (make
-                                                   synth and make pnr do not exist yet), so
-                                                   320 MHz on ASAP7 is not shown
-K-9   Coverage and formal targets not built        make coverage and make formal do not exist
-                                                   yet. The properties are concurrent SVA in
-                                                   the bound checkers only
-K-10  Mutants m010 and m028 waived                 Equivalent, with the reason in each row of
+K-5   AXI port below one beat per clock at the     unit-axi_fill: 0.856 R beats per clock at
+      worst latency                                150 ns to 1 us. The fill ring releases in
+                                                   ticket order, so finished tiles wait behind
+                                                   a slow head read. Completing fills out of
+                                                   order needs a free-list ring and a change
+                                                   to the ticket rule of the cache protocol
+K-6   Set occupancy above the ways                 make occupancy fails: up to 10 live tiles in
+                                                   one set of 8 ways with the identity mesh
+                                                   (roll -9 to -6 degrees, scale 0.8 to 1.0),
+                                                   and up to 633 live tiles for a half of 512
+                                                   slots with the lens mesh. No candidate index
+                                                   of the sweep fits 8 ways. Overflow costs
+                                                   refetches, not data or progress
+K-7   Synthesis and timing not completed           make synth exists (one eye and the shared
+                                                   units separately, slang front end, -noabc,
+                                                   ASAP7 macros) but no run finished. One eye
+                                                   was still in technology mapping after 71
+                                                   minutes at 4.2 GB, so no cell, area or
+                                                   slack figure exists and no path was fixed.
+                                                   The whole top was not attempted. make pnr
+                                                   does not exist
+K-8   Coverage and formal targets not built        make coverage and make formal do not exist.
+                                                   The properties are concurrent SVA in the
+                                                   bound checkers only
+K-9   Mutants m010 and m028 waived                 Equivalent, with the reason in each row of
                                                    the mutant table
-K-11  Counters LOOKUPS, MISSES, PREFETCH_FILLS     Two events in one clock are counted over
-      lag                                          two clocks, so these counters can lag while
-                                                   the lookup runs at full rate
-K-12  Murphi models at one set                     The message model with two sets did not
-                                                   finish within 10 minutes, so both models
-                                                   keep one set
-K-13  CI above its time aim                        make lint elab test mutants takes about 21
-                                                   minutes on 8 cores against an aim of ten
+K-10  Prefetch boxes with wide chromatic spread    The probe box covers the three channels
+                                                   together and requests nothing when it spans
+                                                   more than 8 x 8 tiles, which a lens mesh
+                                                   whose channels part by more than about 40
+                                                   pixels reaches. Wide spreads also fetch the
+                                                   tiles between the channels
+K-11  Prefetch after a drop or a restart           A prefetch that the directory drops for lack
+                                                   of an eligible way is not asked for again,
+                                                   so that tile is fetched on demand. After a
+                                                   restart or a skip the walk makes about 6.5
+                                                   output pixels per clock (7.8 steady), 1.6
+                                                   times the sampler's peak rate. With mesh
+                                                   cells shorter than about PREFETCH.LEAD + 2
+                                                   lines the walk waits for mesh rows and its
+                                                   lead falls short of PREFETCH.LEAD
+K-12  Prefetch lead below 2,048 pixels at small    The lead is PREFETCH.LEAD lines, so LEAD 1
+      LEAD settings                                or 2 on a 768-pixel line stays below 2,048
+                                                   pixels. The default of 4 lines meets it
+K-13  Layer FIFOs above the memory budget          240 Kbit per eye against about 190, because
+                                                   a row is passed on only once its last read
+                                                   has returned, so that a failed row can be
+                                                   made transparent whole
+K-14  Counters seen only by bounds                 HDR_ERRORS, LOOKUPS, LOOKUP_STALLS,
+                                                   TICKET_WAITS and the PF counters are checked
+                                                   at the top level against bounds and
+                                                   relations only, because their exact values
+                                                   are not observable at the ports. unit-cache
+                                                   checks LOOKUPS, MISSES, PREFETCH_FILLS and
+                                                   PF_LATE exactly
+K-15  Murphi models at one set and near their      The message model with two sets did not
+      time limit                                   finish within 10 minutes, so both models
+                                                   keep one set. The pipeline model took 605 s
+                                                   on a loaded machine against the 300 s limit
+                                                   of make model (183 s when idle)
+K-16  CI above its time aim                        31 top-level cases of 2 to 4 frames. The
+                                                   final figure is in the README
 ===== ============================================ ===========================================
