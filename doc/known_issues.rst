@@ -31,9 +31,12 @@ K-1   Release runs not completed                   make release holds four full-
 K-2   Prefetched tiles evicted before first use    An unreferenced prefetched slot ages from
                                                    the line of its allocation, so in a set
                                                    with more than 8 live tiles it is the first
-                                                   victim and is read again. top-pose_step_inside
-                                                   fails on this (eye 1 frame 1 underflows at
-                                                   line 320, roll -10, scale 0.8)
+                                                   victim and is read again. In
+                                                   top-pose_step_inside eye 1 frame 1 (roll
+                                                   -10, scale 0.8, pose steps) the fetch
+                                                   amplification is 1.698 against 1.15, with
+                                                   no underflow. On an earlier tree the same
+                                                   case underflowed at line 320
 K-3   Layer read rate below the pixel budget for   The layer fetch sustains about DISP_HTOT / 48
       narrow rows                                  reads per line (4 at the 768 window), so rows
                                                    narrower than 16 quads can underflow inside

@@ -14,20 +14,24 @@ review findings and the tests that cover them are in doc/design_review.rst.
 ## Block diagram
 
 ```
-                    APB4                                  clk_core | clk_disp
-                     |                                             |
-                 pa_regs ---- pose table, shadow sets     pa_disp_timing
-                     |                                             |
-   per eye (pa_eye)  v                                             v
-   AXI4 <-> pa_axi_rd <-> pa_fill_ring -> pa_decomp ---+      pa_out_fifo --> pixel stream
-              ^   ^                                    | fill     ^
-              |   +-- pa_hdr_cache                     v          |
-              |                                   pa_tile_store   |
-   pa_mesh_fetch                                       |          |
-        |                                              v          |
-   pa_coord_gen -> pa_tile_lookup -> pa_sample_queue -> pa_sampler -> pa_compositor
-                        |                                 
-                   pa_tile_dir (tickets, pins)
+   APB4 ---> pa_regs (shadow sets, pose mailbox and table, counters, debug window)
+
+   per eye (pa_eye)
+                 +--> pa_fill_ring --> pa_decomp --> pa_tile_store
+                 |                                        |
+                 +--> pa_hdr_cache <--------+             v
+                 |                          |        pa_sampler <-------------+
+   AXI4 <--> pa_axi_rd                      |             |                   |
+                 |                          |             v                   |
+                 +--> pa_layer_fetch -------|------> pa_compositor            |
+                 |                          |             |                   |
+                 +--> pa_mesh_fetch         |             v                   |
+                          |   |             |        pa_out_fifo --> pixels   |
+                          |   +------> pa_scan_ahead      ^                   |
+                          v                 |  ^     pa_disp_timing           |
+                     pa_coord_gen ----------|--+--> pa_tile_lookup --> pa_sample_queue
+                                            |              |
+                                            +-----> pa_tile_dir (tickets, pins)
 ```
 
 ## Features
@@ -44,54 +48,80 @@ The block as built has the following features.
   a non-blocking 128-sector header cache, a 48-entry fill ring that completes
   fills in ticket order and a decoder at one tile per 8 clocks or better.
 - A 1,024-tile decompressed cache per eye in two halves of 64 sets x 8 ways,
-  with pins, held bits, merge and replay, and a banked store that serves the
-  12 channel footprints of a quad in one clock.
+  indexed by (floor(tx / 2) + ty) mod 64, with pins, held bits, merge and
+  replay, and a banked store that serves the 12 channel footprints of a quad
+  in one clock.
+- A scan-ahead prefetcher per eye that walks the output raster up to
+  PREFETCH.LEAD lines (4 by default) ahead of the demand path at one 8-pixel
+  probe per clock, with its own coarse mapping and mesh reads, duplicate
+  filters, header prefetch, restart on a pose commit and skip forward.
 - Exact coordinates: homography plus per-channel lens mesh, floored once to
   1/64 pixel through a pipelined reciprocal with remainder correction.
-- Bilinear filtering with clamp or border color, 4 x 4 ordered dither to 10,
-  8 or 6 bits, dual-clock output FIFOs with underflow substitution and
-  resynchronization by frame number.
+- Bilinear filtering with clamp or border color, three head-locked layers
+  read row by row into per-layer FIFOs and blended with premultiplied alpha,
+  4 x 4 ordered dither to 10, 8 or 6 bits, dual-clock output FIFOs with
+  underflow substitution and resynchronization by frame number.
+- Performance and error counters that count every event in its own clock,
+  and a debug window onto memory, the tile store, the directory and the
+  header cache.
 
-The scan-ahead prefetcher and the layer fetch are not built, and doc/known_issues.rst
-lists them with every other open item.
+doc/known_issues.rst lists every open item, missed target and check that was
+not run.
 
 ## Measured results
 
-The following results were measured on 768 x 768 windows and on unit
-testbenches. The target column holds the specification's figure.
+The top-level cases run 768 x 768 windows at the full-size ratio of core
+clocks per active quad (192 active quads in 195-clock lines, 28 blanking
+lines) with AXI latency drawn uniformly from 150 ns to 1 us with reordering
+and interleave. Seven cases that need no full frame (the reset, toggle,
+commit-sweep, late-first-quad and stall cases) use 256-line windows and say so
+in their files. The target column holds the specification's figure.
+
+The results are listed in the following table.
 
 | Measurement | Result | Target | Measured by |
 |---|---|---|---|
-| Identity pose, constant, base-plus-residual and raw tiles, both eyes | bit-exact | bit-exact | top-identity_modes |
+| Identity pose, constant, base-plus-residual and raw tiles, both eyes | bit-exact, no underflow | bit-exact | top-identity_modes |
 | Roll up to 10 degrees, scale 0.8 and 1.3, perspective, lens mesh with chromatic spread, noise and testsrc2 content | 100.0 % of channels within 1 LSB, largest error 0 LSB | 99.9 % within 1 LSB, never over 2 LSB | top-warp_roll |
-| 50 us memory stall | underflow from line 207, fallback color, counted, interrupt, next frame bit-exact | next frame exact | top-stall_underflow |
-| Core reset alone, display reset alone (also in a frame numbered 0) | next frame bit-exact, first access after each reset as specified | exact | top-reset_core, top-reset_disp, top-reset_disp_number |
-| SLVERR on tile data and headers for one frame | error tiles as fallback, other frames bit-exact | as specified | top-tile_error |
+| All-raw tiles at roll 0 scale 0.8, roll +10 and -10 at scale 0.8 and 1.3 | no underflow, every frame exact | no underflow | top-roll0_raw, top-roll10_s08_raw, top-roll10_s13_raw |
+| Fetch amplification on the 768 window (tile and header bytes over the footprint) | 1.004 (roll 0 and roll 10 at scale 0.8), 1.015 to 1.026 (roll 10 at scale 1.3) | at most 1.15 | top-roll0_raw, top-roll10_s08_raw, top-roll10_s13_raw |
+| Smallest prefetch lead after it was first reached, measured at the panel | 3.47, 6.93 and 7.68 lines | at least 2,048 pixels (2.67 lines) | top-roll0_raw, top-roll10_s08_raw, top-roll10_s13_raw |
+| CPU pose commits at random points, per-slice pose checks | every frame exact, no underflow | exact | top-pose_random, top-pose_sweep |
+| Pose step outside the pose-change envelope | underflow as specified, next frame exact | as specified | top-pose_step_outside |
+| Pose step inside the pose-change envelope | no underflow, every frame exact, amplification up to 1.698 (eye 1 frame 1) | no underflow, at most 1.15 | top-pose_step_inside |
+| Layers at column 0, the last quad column, first and last line, one quad, clipped and shadowed | bit-exact | bit-exact | top-layer_edges, top-layer_bounds, top-layer_shadow |
+| Three overlapping narrow layers at the layer budget | eye 1 underflows at line 303 | no underflow | top-layer_overlap (known failing) |
+| SLVERR and DECERR on tile data, headers (also with fills pending), mesh rows, layer rows and debug reads | outcomes as specified, counters equal the memory model, next frame exact | as specified | top-err_tile_data, top-err_header, top-err_hdr_pending, top-err_mesh_rows, top-err_layer_rows, top-tile_error |
+| 50 us memory stall, with and without layers | underflow, fallback color, counted, interrupt, next frame bit-exact | next frame exact | top-stall_underflow, top-err_stall_layers |
+| Four-frame soak with random errors on every client and a stall | no hang, every frame exact or recovered, error counters equal the memory model | as specified | top-soak_errors |
+| Every counter and every debug target read at frame end | equal to the testbench's own counts where observable | exact | top-counters_frame_end |
+| Core reset alone, display reset alone (also in a frame numbered 0, and with layers and prefetch active) | next frame bit-exact, first access after each reset as specified | exact | top-reset_core, top-reset_disp, top-reset_disp_number, top-resetl_core, top-resetl_disp |
 | Commit and pose commit swept across the swap and latch cycles | outcomes as specified | as specified | unit-regs, top-commit_sweep, top-pose_sweep |
+| Prefetcher against the model's footprint, 25 scenarios (roll, scale, perspective, lens mesh, border, LEAD 0 to 8, commits, skips, aborts) | 0 footprint tiles missed | 0 | unit-scan_ahead |
+| Prefetcher walk rate | 7.37 pixels per clock at LEAD 8, against a demand rate of 2.81 | at least twice the demand rate | unit-scan_ahead |
+| Layer fetch, 80 random frames with aborts and read errors | 49,744 quads exact, no compositor wait at 150 ns to 1 us | no wait at full rate | unit-layer_fetch |
 | Coordinates against a double-precision computation with one floor | 3,708,792 coordinates, 0 mismatches | exact | unit-coord_gen |
 | Coordinate generator rate | 1.0000 quads per clock | 1 | unit-coord_gen |
 | Decoder rate, raw and incompressible base-plus-residual tiles | 8.00 clocks per tile | 8 or better | unit-decomp |
 | Cache rate at roll 10 degrees, scale 0.8 | 1.000 quads per clock | 1 | unit-cache_rate |
-| Cache rate at 2 texels across, 0.67 down | 0.987 warm, 0.955 cold | 1 | unit-cache_rate (known failing) |
-| AXI R beats per clock, 48 tile reads in flight | 1.000 at 150 to 310 ns, 0.860 at 150 ns to 1 us | 1 | unit-axi_fill |
+| Cache rate at 2 texels across, 0.67 down | 0.987 warm, 0.919 cold | 1 | unit-cache_rate (known failing) |
+| AXI R beats per clock, 48 tile reads in flight | 0.856 at 150 ns to 1 us | 1 | unit-axi_fill |
 | Reference model against SciPy map_coordinates (order 1) | 100.0 % identical on 24 random 64 x 64 homographies | within 1 LSB | model-selftest |
 | Cache protocol models | no error, 649,118 and 4,247,263 states | no error | make model |
-| Live tiles per set over the roll and scale envelope | 22 | 8 ways | make occupancy (fails) |
-
-The top-level cases run the display at 400 clocks per line (192 active) and
-the memory at 40 to 160 ns of latency, because the demand path alone cannot
-fetch the first tile row of a raw frame inside the 2-line pose lead. The
-zero-underflow, fetch-amplification and full-size accuracy targets need the
-scan-ahead prefetcher and were not measured.
+| Live tiles per 8-way set over roll -10 to +10, scale 0.8 to 1.3, identity mesh | 10 | 8 ways | make occupancy (fails) |
+| Full-size runs: three frames without underflow, amplification, accuracy | not completed | no underflow, at most 1.15, 99.9 % within 1 LSB | make release |
+| Cells, area and slack at 320 and 232 MHz | not completed | no negative slack | make synth |
 
 ## Repository
+
+The folders are listed in the following table.
 
 | Folder | Contents |
 |---|---|
 | rtl/ | SystemVerilog RTL, one module per file, with .f file lists |
 | dv/ | checkers, unit testbenches, top-level testbench, reference model, Murphi models, test cases |
 | doc/ | specification (interface.rst), design review, known issues |
-| syn/ | elaboration script and macro stubs |
+| syn/ | elaboration script, macro stubs, synthesis configuration, constraints and timing script |
 | sw/ | C register header |
 | scripts/ | test runner, mutant scripts, set-occupancy check, table generator |
 
@@ -100,14 +130,22 @@ scan-ahead prefetcher and were not measured.
 The test command, which CI runs from .ci/run, is
 
 ```
-make lint elab test mutants
+make elab &
+make lint test mutants
 ```
 
-On 8 cores the whole command takes about 21 minutes from a clean clone, of
-which the 11 top-level cases take about 7 (each 2 or 3 frames of a 768 x 768
-window on both eyes). This is above the ten minutes that CI aims at.
+Elaboration runs beside the other targets because it takes a few minutes on
+one core and shares nothing with them. Every Verilator build goes through
+ccache when it is installed, and the top-level cases share one simulation
+model. `make test` prints the elapsed and CPU seconds of every test at the end
+and writes them to build/test/times.tsv. CI_TIME_TEXT
 
 `make model` runs the Murphi models of the tile cache protocol,
-`make occupancy` the set-occupancy check and `make content` regenerates the
-ffmpeg test content. These run outside CI. The Python scripts run on
-/usr/bin/python3 with Debian's NumPy and SciPy, which .ci/run installs.
+`make occupancy` the set-occupancy check, `make content` regenerates the
+ffmpeg test content, `make release` runs the full-size cases
+(dv/tests/cases/release_*.case) side by side and prints one line of figures
+per run, and `make synth` synthesizes one eye and the shared units
+separately on ASAP7 (OpenROAD flow, slang front end, -noabc, the platform's
+RAM macros) and times them at the slow corner. These run outside CI. The
+Python scripts run on /usr/bin/python3 with Debian's NumPy and SciPy, which
+.ci/run installs.
