@@ -81,6 +81,8 @@ expand_list() {
 # list, any other test the first shipped build that lists the file.
 # Returns 1 when the front end reports an error, 2 when no such build lists
 # the mutated file and 3 when Verilator failed without an error message.
+# The list searches read to the end, because an early exit of grep would
+# fail the pipeline under pipefail.
 front_end_check() {
   local dir=$1
   local file=$2
@@ -98,11 +100,11 @@ front_end_check() {
         top=$(tr -d ' \n' < "dv/unit/$name/top.txt")
       fi
       flags+=(--timing)
-      [ -f "$list" ] && expand_list "$list" | grep -qxF "$file" || exit 2
+      [ -f "$list" ] && expand_list "$list" | grep -xF "$file" > /dev/null || exit 2
     else
       for entry in $(make -s print-builds); do
         IFS=: read -r candidate top params <<< "$entry"
-        if [ -f "$candidate" ] && expand_list "$candidate" | grep -qxF "$file"; then
+        if [ -f "$candidate" ] && expand_list "$candidate" | grep -xF "$file" > /dev/null; then
           list=$candidate
           for p in ${params//+/ }; do flags+=("-G$p"); done
           break

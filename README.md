@@ -138,7 +138,17 @@ Elaboration runs beside the other targets because it takes a few minutes on
 one core and shares nothing with them. Every Verilator build goes through
 ccache when it is installed, and the top-level cases share one simulation
 model. `make test` prints the elapsed and CPU seconds of every test at the end
-and writes them to build/test/times.tsv. CI_TIME_TEXT
+and writes them to build/test/times.tsv. make mutants applies each of the 36
+rows of dv/mutants.tsv to a copy of the tree and runs its catching test. In
+the run below 34 were killed, and m010 and m028 are waived as equivalent with
+the reason in their rows.
+
+A clean-clone run of .ci/run took 24 minutes on 8 cores, with a full-size
+release build and a synthesis run going on beside it at low priority. Of this,
+make test took 1,012 s of wall time (7,117 CPU seconds, 31 top-level cases of
+2 to 4 frames and 19 other tests) and make mutants 386 s. This is above the
+ten minutes that CI aims at. make test was not timed with JOBS=2, and from its
+CPU seconds it needs about an hour on 2 cores.
 
 `make model` runs the Murphi models of the tile cache protocol,
 `make occupancy` the set-occupancy check, `make content` regenerates the
