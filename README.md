@@ -86,6 +86,7 @@ The results are listed in the following table.
 | All-raw tiles at roll 0 scale 0.8, roll +10 and -10 at scale 0.8 and 1.3 | no underflow, every frame exact | no underflow | top-roll0_raw, top-roll10_s08_raw, top-roll10_s13_raw |
 | Fetch amplification on the 768 window (tile and header bytes over the footprint) | 1.004 (roll 0 and roll 10 at scale 0.8), 1.015 to 1.026 (roll 10 at scale 1.3) | at most 1.15 | top-roll0_raw, top-roll10_s08_raw, top-roll10_s13_raw |
 | Smallest prefetch lead after it was first reached, measured at the panel | 3.47, 6.93 and 7.68 lines | at least 2,048 pixels (2.67 lines) | top-roll0_raw, top-roll10_s08_raw, top-roll10_s13_raw |
+| Demand misses not prefetched (MISSES over MISSES plus PREFETCH_FILLS, per frame) | 0 % at roll 10 and in warp_roll, 1.82 % and 0.30 % in the first frame of roll0_raw and 0 % after it, 5.13 % in eye 1 frame 1 of pose_step_inside | not specified | top-roll10_s08_raw, top-roll10_s13_raw, top-warp_roll, top-roll0_raw, top-pose_step_inside |
 | CPU pose commits at random points, per-slice pose checks | every frame exact, no underflow | exact | top-pose_random, top-pose_sweep |
 | Pose step outside the pose-change envelope | underflow as specified, next frame exact | as specified | top-pose_step_outside |
 | Pose step inside the pose-change envelope | no underflow, every frame exact, amplification up to 1.698 (eye 1 frame 1) | no underflow, at most 1.15 | top-pose_step_inside |
