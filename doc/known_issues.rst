@@ -110,9 +110,9 @@ K-15  Murphi models at one set and near their      The message model with two se
                                                    on a loaded machine against the 300 s limit
                                                    of make model (183 s when idle)
 K-16  CI above its time aim                        .ci/run took 24 minutes on 8 cores against
-                                                   an aim of ten (make test 1,012 s for 31
+                                                   an aim of ten (make test 1,042 s for 31
                                                    top-level cases of 2 to 4 frames, make
-                                                   mutants 386 s). make test at JOBS=2 was not
-                                                   timed, and its 7,117 CPU seconds suggest
+                                                   mutants 381 s). make test at JOBS=2 was not
+                                                   timed, and its 7,546 CPU seconds suggest
                                                    about an hour on 2 cores
 ===== ============================================ ===========================================

@@ -146,8 +146,8 @@ the reason in their rows.
 
 A clean-clone run of .ci/run took 24 minutes on 8 cores, with a full-size
 release build and a synthesis run going on beside it at low priority. Of this,
-make test took 1,012 s of wall time (7,117 CPU seconds, 31 top-level cases of
-2 to 4 frames and 19 other tests) and make mutants 386 s. This is above the
+make test took 1,042 s of wall time (7,546 CPU seconds, 31 top-level cases of
+2 to 4 frames and 19 other tests) and make mutants 381 s. This is above the
 ten minutes that CI aims at. make test was not timed with JOBS=2, and from its
 CPU seconds it needs about an hour on 2 cores.
 
