@@ -66,8 +66,11 @@ K-7   Synthesis and timing not completed           make synth exists (one eye an
                                                    units separately, slang front end, -noabc,
                                                    ASAP7 macros) but no run finished. One eye
                                                    was still in technology mapping after 71
-                                                   minutes at 4.2 GB, so no cell, area or
-                                                   slack figure exists and no path was fixed.
+                                                   minutes at 4.2 GB, and a later run on a
+                                                   lightly loaded machine was still in the
+                                                   generic synthesis pass after 51 minutes,
+                                                   so no cell, area or slack figure exists and
+                                                   no path was fixed.
                                                    The whole top was not attempted. make pnr
                                                    does not exist
 K-8   Coverage and formal targets not built        make coverage and make formal do not exist.
