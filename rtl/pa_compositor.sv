@@ -193,20 +193,26 @@ module pa_compositor
     always_ff @(posedge clk) begin
       for (int k = 0; k < QUAD_PIX; k++) begin
         for (int c = 0; c < NUM_CH; c++) begin
+          // The bits below the rounding point are not read.
+          // verilator lint_off UNUSEDSIGNAL
           logic [ProdW:0] blended;
+          // verilator lint_on UNUSEDSIGNAL
           ch_t            layer_ch;
           case (c)
             CH_R:    layer_ch = layer_prod[l][k].r;
             CH_G:    layer_ch = layer_prod[l][k].g;
             default: layer_ch = layer_prod[l][k].b;
           endcase
-          blended = 26'({layer_ch, 4'd0}) + 26'((product[k][c] + ProdW'(512)) >> 10);
+          // 16 L is added above the rounding point, so one add gives
+          // 16 L + floor((C (1024 - a') + 512) / 1024) and its overflow bits.
+          blended = (ProdW + 1)'({layer_ch, 14'd0}) + (ProdW + 1)'(product[k][c])
+              + (ProdW + 1)'(512);
           if (!use_prod[l]) begin
             color_sum[k][c] <= color_prod[k][c];
-          end else if (blended > (ProdW + 1)'(ChannelMax)) begin
+          end else if (blended[ProdW:SCH_W+10] != '0) begin
             color_sum[k][c] <= ChannelMax;
           end else begin
-            color_sum[k][c] <= SCH_W'(blended);
+            color_sum[k][c] <= blended[SCH_W+9:10];
           end
         end
       end

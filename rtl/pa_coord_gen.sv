@@ -25,13 +25,14 @@ module pa_coord_gen
   localparam int unsigned StageNx = 6;
   localparam int unsigned RecipLat = 7;
   localparam int unsigned StageDiv = StageW + RecipLat;
-  localparam int unsigned DivLat = 15;
+  localparam int unsigned DivLat = 16;
   localparam int unsigned StageQ = StageDiv + DivLat;
   localparam int unsigned SplitLat = 6;
   localparam int unsigned StageSplit = StageQ + SplitLat;
   localparam int unsigned LaneLat = 4;
   localparam int unsigned StageLane = StageSplit - LaneLat;
-  localparam int unsigned StageOut = StageSplit + 1;
+  localparam int unsigned StageSum = StageSplit + 1;
+  localparam int unsigned StageOut = StageSplit + 2;
   localparam int unsigned OutDepth = 48;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned NoMeshArea = 64;
@@ -306,14 +307,14 @@ module pa_coord_gen
   quot_t [QUAD_PIX-1:0][ 1:0] quotient;
   logic  [QUAD_PIX-1:0][ 1:0] coarse;
 
-  logic  [        47:0]       w_delay    [         QUAD_PIX] [        RecipLat];
-  nx_t                        nx_delay   [         QUAD_PIX] [StageDiv-StageNx];
-  nx_t                        ny_delay   [         QUAD_PIX] [StageDiv-StageNx];
-  logic  [QUAD_PIX-1:0]       low_w_delay[StageW+1:StageOut];
+  logic  [        47:0]       w_delay    [           QUAD_PIX] [        RecipLat];
+  nx_t                        nx_delay   [           QUAD_PIX] [StageDiv-StageNx];
+  nx_t                        ny_delay   [           QUAD_PIX] [StageDiv-StageNx];
+  logic  [QUAD_PIX-1:0]       low_w_delay[StageW+1:StageSplit];
 
   always_ff @(posedge clk) begin
     low_w_delay[StageW+1] <= low_w_4;
-    for (int s = StageW + 2; s <= StageOut; s++) begin
+    for (int s = StageW + 2; s <= StageSplit; s++) begin
       low_w_delay[s] <= low_w_delay[s-1];
     end
     for (int k = 0; k < QUAD_PIX; k++) begin
@@ -378,11 +379,11 @@ module pa_coord_gen
   // ==========================================================================
   hom_q_t [QUAD_PIX-1:0][1:0]       hom_q;
   logic   [QUAD_PIX-1:0][1:0][11:0] hom_r;
-  logic   [QUAD_PIX-1:0][1:0]       coarse_delay[StageQ+1:StageOut];
+  logic   [QUAD_PIX-1:0][1:0]       coarse_delay[StageQ+1:StageSplit];
 
   always_ff @(posedge clk) begin
     coarse_delay[StageQ+1] <= coarse;
-    for (int s = StageQ + 2; s <= StageOut; s++) begin
+    for (int s = StageQ + 2; s <= StageSplit; s++) begin
       coarse_delay[s] <= coarse_delay[s-1];
     end
   end
@@ -462,23 +463,43 @@ module pa_coord_gen
   // ==========================================================================
   // Sum, range check and output
   // ==========================================================================
+  // The quotient sum and the remainder carry are registered apart from the
+  // carry add and the range check, which do not fit one clock after them.
+  typedef logic signed [23:0] coord_sum_t;
+
+  coord_sum_t [QUAD_PIX-1:0][NUM_CH-1:0][1:0] sum_part;
+  logic       [QUAD_PIX-1:0][NUM_CH-1:0][1:0] sum_carry;
+  logic       [QUAD_PIX-1:0]                  sum_outside;
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < QUAD_PIX; k++) begin
+      sum_outside[k] <= low_w_delay[StageSplit][k] || (|coarse_delay[StageSplit][k]);
+      for (int c = 0; c < NUM_CH; c++) begin
+        for (int axis = 0; axis < 2; axis++) begin
+          logic [12:0] rem_sum;
+          rem_sum = {1'b0, hom_r[k][axis]} + {1'b0, mesh_r[k][2*c+axis]};
+          sum_part[k][c][axis]  <= 24'(hom_q[k][axis]) + 24'(mesh_q[k][2*c+axis]);
+          sum_carry[k][c][axis] <= rem_sum >= n_area;
+        end
+      end
+    end
+  end
+
   quad_coord_t quad_out_reg;
 
   always_ff @(posedge clk) begin
-    quad_out_reg.frame <= ctl[StageSplit].frame;
-    quad_out_reg.line  <= ctl[StageSplit].line;
-    quad_out_reg.qx    <= ctl[StageSplit].qx;
-    quad_out_reg.sof   <= ctl[StageSplit].sof;
-    quad_out_reg.eol   <= ctl[StageSplit].eol;
+    quad_out_reg.frame <= ctl[StageSum].frame;
+    quad_out_reg.line  <= ctl[StageSum].line;
+    quad_out_reg.qx    <= ctl[StageSum].qx;
+    quad_out_reg.sof   <= ctl[StageSum].sof;
+    quad_out_reg.eol   <= ctl[StageSum].eol;
     for (int k = 0; k < QUAD_PIX; k++) begin
       logic outside;
-      outside = low_w_delay[StageSplit][k] || (|coarse_delay[StageSplit][k]);
+      outside = sum_outside[k];
       for (int c = 0; c < NUM_CH; c++) begin
         for (int axis = 0; axis < 2; axis++) begin
-          logic signed [23:0] s;
-          logic        [12:0] rem_sum;
-          rem_sum = {1'b0, hom_r[k][axis]} + {1'b0, mesh_r[k][2*c+axis]};
-          s = 24'(hom_q[k][axis]) + 24'(mesh_q[k][2*c+axis]) + 24'(rem_sum >= n_area);
+          coord_sum_t s;
+          s = sum_part[k][c][axis] + 24'(sum_carry[k][c][axis]);
           if (s < CoordLow || s >= CoordHigh) begin
             outside = 1'b1;
           end

@@ -128,21 +128,49 @@ module pa_layer_fetch
   // Layer and tag selection
   // ==========================================================================
   // The layer whose next read is for the earliest line goes first, and the
-  // lower layer on a tie.
-  logic              req_valid_q;
-  logic              sel_valid;
-  logic [LayerW-1:0] sel;
-  logic              tag_free;
-  logic [  TagW-1:0] free_tag;
-  logic              issue;
+  // lower layer on a tie. The choice is registered, so it is one clock old
+  // when it issues. That is safe because only an issue makes a layer less
+  // eligible, and the clock after an issue is blocked by the request
+  // register, so the choice in use then is never one made before the issue.
+  logic [NUM_LAYERS-1:0] pick;
+  logic                  choice_valid;
+  logic [    LayerW-1:0] choice;
+  logic [     BeatW-1:0] choice_len;
+  logic                  req_valid_q;
+  logic                  tag_free;
+  logic [      TagW-1:0] free_tag;
+  logic                  issue;
 
   always_comb begin
-    sel_valid = 1'b0;
-    sel       = '0;
     for (int l = 0; l < NUM_LAYERS; l++) begin
-      if (eligible[l] && (!sel_valid || (req_line[l] < req_line[sel]))) begin
-        sel_valid = 1'b1;
-        sel       = LayerW'(l);
+      pick[l] = eligible[l];
+      for (int m = 0; m < NUM_LAYERS; m++) begin
+        if (m != l && eligible[m]) begin
+          if (m < l) begin
+            pick[l] = pick[l] && (req_line[l] < req_line[m]);
+          end else begin
+            pick[l] = pick[l] && (req_line[l] <= req_line[m]);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || frame.flush || issue) begin
+      choice_valid <= 1'b0;
+    end else begin
+      choice_valid <= pick != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    choice     <= '0;
+    choice_len <= len[0];
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      if (pick[l]) begin
+        choice     <= LayerW'(l);
+        choice_len <= len[l];
       end
     end
   end
@@ -158,7 +186,7 @@ module pa_layer_fetch
     end
   end
 
-  assign issue = frame.run && !frame.abort && !req_valid_q && sel_valid && tag_free;
+  assign issue = frame.run && !frame.abort && !req_valid_q && choice_valid && tag_free;
 
   // ==========================================================================
   // Request register
@@ -179,8 +207,8 @@ module pa_layer_fetch
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      req_addr_q <= req_addr[sel];
-      req_len_q  <= AXI_LEN_W'(len[sel] - 1'b1);
+      req_addr_q <= req_addr[choice];
+      req_len_q  <= AXI_LEN_W'(choice_len - 1'b1);
       req_tag_q  <= RD_TAG_W'(free_tag);
     end
   end
@@ -225,26 +253,26 @@ module pa_layer_fetch
       for (int l = 0; l < NUM_LAYERS; l++) begin
         logic             take;
         logic [UsedW-1:0] reserve;
-        take    = issue && (sel == LayerW'(l));
-        reserve = take ? UsedW'(len[l]) : '0;
+        take    = issue && (choice == LayerW'(l));
+        reserve = take ? UsedW'(choice_len) : '0;
         used[l] <= used[l] + reserve - UsedW'(rd_issue[l]);
         if (take) begin
-          alloc_ptr[l] <= alloc_ptr[l] + PtrW'(len[l]);
-          if (UnitLenW'(len[l]) == unit_left[l]) begin
+          alloc_ptr[l] <= alloc_ptr[l] + PtrW'(choice_len);
+          if (UnitLenW'(choice_len) == unit_left[l]) begin
             req_unit[l] <= req_unit[l] + 1'b1;
-            if (OUT_QX_W'(len[l]) == row_left[l]) begin
+            if (OUT_QX_W'(choice_len) == row_left[l]) begin
               rows_left[l] <= rows_left[l] - 1'b1;
               req_act[l]   <= rows_left[l] != OUT_Y_W'(1);
               req_line[l]  <= req_line[l] + 1'b1;
               row_left[l]  <= width[l];
               unit_left[l] <= unit_len(width[l]);
             end else begin
-              row_left[l]  <= row_left[l] - OUT_QX_W'(len[l]);
-              unit_left[l] <= unit_len(row_left[l] - OUT_QX_W'(len[l]));
+              row_left[l]  <= row_left[l] - OUT_QX_W'(choice_len);
+              unit_left[l] <= unit_len(row_left[l] - OUT_QX_W'(choice_len));
             end
           end else begin
-            row_left[l]  <= row_left[l] - OUT_QX_W'(len[l]);
-            unit_left[l] <= unit_left[l] - UnitLenW'(len[l]);
+            row_left[l]  <= row_left[l] - OUT_QX_W'(choice_len);
+            unit_left[l] <= unit_left[l] - UnitLenW'(choice_len);
           end
         end
       end
@@ -258,12 +286,12 @@ module pa_layer_fetch
         req_addr[l] <= cfg.layer[l].base;
         row_addr[l] <= cfg.layer[l].base;
         stride[l]   <= cfg.layer[l].stride;
-      end else if (issue && (sel == LayerW'(l))) begin
-        if ((UnitLenW'(len[l]) == unit_left[l]) && (OUT_QX_W'(len[l]) == row_left[l])) begin
+      end else if (issue && (choice == LayerW'(l))) begin
+        if ((UnitLenW'(choice_len) == unit_left[l]) && (OUT_QX_W'(choice_len) == row_left[l])) begin
           row_addr[l] <= row_addr[l] + AXI_ADDR_W'(stride[l]);
           req_addr[l] <= row_addr[l] + AXI_ADDR_W'(stride[l]);
         end else begin
-          req_addr[l] <= req_addr[l] + (AXI_ADDR_W'(len[l]) << BeatShift);
+          req_addr[l] <= req_addr[l] + (AXI_ADDR_W'(choice_len) << BeatShift);
         end
       end
     end
@@ -313,9 +341,9 @@ module pa_layer_fetch
   always_ff @(posedge clk) begin
     for (int t = 0; t < LAYER_IDS; t++) begin
       if (issue && (free_tag == TagW'(t))) begin
-        tag_layer[t] <= sel;
-        tag_unit[t]  <= req_unit[sel];
-        tag_ptr[t]   <= alloc_ptr[sel];
+        tag_layer[t] <= choice;
+        tag_unit[t]  <= req_unit[choice];
+        tag_ptr[t]   <= alloc_ptr[choice];
       end else if (rsp_take && rsp_hit[t]) begin
         tag_ptr[t] <= tag_ptr[t] + 1'b1;
       end

@@ -230,9 +230,21 @@ module pa_persp_div (
     end
   end
 
+  // The step is registered before the add, because the remainder compares
+  // and the quotient add do not fit one clock together.
+  logic signed [32:0] qs_15;
+  logic signed [ 2:0] step_15;
+  logic               coarse_15;
+
   always_ff @(posedge clk) begin
-    quotient <= 32'(qs_14 + 33'(step));
-    coarse   <= coarse_d[14];
+    qs_15     <= qs_14;
+    step_15   <= step;
+    coarse_15 <= coarse_d[14];
+  end
+
+  always_ff @(posedge clk) begin
+    quotient <= 32'(qs_15 + 33'(step_15));
+    coarse   <= coarse_15;
   end
 
 endmodule

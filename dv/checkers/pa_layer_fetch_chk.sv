@@ -7,27 +7,32 @@ module pa_layer_fetch_chk
 #(
     parameter int unsigned FIFO_DEPTH = 512
 ) (
-    input logic                                                       clk,
-    input logic                                                       rst_n,
-    input logic                                                       flush,
-    input logic                                                       run,
-    input logic                                                       abort,
-    input eye_cfg_t                                                   cfg,
-    input disp_cfg_t                                                  disp,
-    input logic                                                       req_valid,
-    input logic                                                       req_ready,
-    input logic      [        AXI_ADDR_W-1:0]                         req_addr,
-    input logic      [         AXI_LEN_W-1:0]                         req_len,
-    input logic      [          RD_TAG_W-1:0]                         req_tag,
-    input logic                                                       rsp_valid,
-    input logic      [          RD_TAG_W-1:0]                         rsp_tag,
-    input logic                                                       rsp_last,
-    input logic      [        NUM_LAYERS-1:0]                         layer_valid,
-    input logic      [        NUM_LAYERS-1:0]                         layer_ready,
-    input logic      [        NUM_LAYERS-1:0][  $clog2(FIFO_DEPTH):0] used,
-    input logic      [        NUM_LAYERS-1:0][$clog2(FIFO_DEPTH)-1:0] rd_ptr,
-    input logic      [        NUM_LAYERS-1:0]                         ram_we,
-    input logic      [$clog2(FIFO_DEPTH)-1:0]                         wr_addr
+    input logic                                                         clk,
+    input logic                                                         rst_n,
+    input logic                                                         flush,
+    input logic                                                         run,
+    input logic                                                         abort,
+    input eye_cfg_t                                                     cfg,
+    input disp_cfg_t                                                    disp,
+    input logic                                                         req_valid,
+    input logic                                                         req_ready,
+    input logic      [         AXI_ADDR_W-1:0]                          req_addr,
+    input logic      [          AXI_LEN_W-1:0]                          req_len,
+    input logic      [           RD_TAG_W-1:0]                          req_tag,
+    input logic                                                         rsp_valid,
+    input logic      [           RD_TAG_W-1:0]                          rsp_tag,
+    input logic                                                         rsp_last,
+    input logic      [         NUM_LAYERS-1:0]                          layer_valid,
+    input logic      [         NUM_LAYERS-1:0]                          layer_ready,
+    input logic      [         NUM_LAYERS-1:0][   $clog2(FIFO_DEPTH):0] used,
+    input logic      [         NUM_LAYERS-1:0][ $clog2(FIFO_DEPTH)-1:0] rd_ptr,
+    input logic      [         NUM_LAYERS-1:0]                          ram_we,
+    input logic      [ $clog2(FIFO_DEPTH)-1:0]                          wr_addr,
+    input logic                                                         issue,
+    input logic      [ $clog2(NUM_LAYERS)-1:0]                          choice,
+    input logic      [$clog2(MAX_ROW_BEATS):0]                          choice_len,
+    input logic      [         NUM_LAYERS-1:0]                          eligible,
+    input logic      [         NUM_LAYERS-1:0][$clog2(MAX_ROW_BEATS):0] len
 );
 
   localparam int unsigned PtrW = $clog2(FIFO_DEPTH);
@@ -89,6 +94,12 @@ module pa_layer_fetch_chk
   a_request_in_frame :
   assert property ((abort || !run) |-> !req_valid)
   else $error("layer fetch: read requested outside a running frame");
+
+  // The registered layer choice is one clock old when it issues, so its
+  // layer must still be eligible with the same burst length.
+  a_choice_current :
+  assert property (issue |-> eligible[choice] && choice_len == len[choice])
+  else $error("layer fetch: issue of layer %0d from a stale choice", choice + 1);
 
   // ==========================================================================
   // FIFO space

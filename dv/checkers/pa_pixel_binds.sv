@@ -75,5 +75,10 @@ bind pa_layer_fetch pa_layer_fetch_chk #(
     .used       ({used[2], used[1], used[0]}),
     .rd_ptr     ({g_layer[2].rd_ptr, g_layer[1].rd_ptr, g_layer[0].rd_ptr}),
     .ram_we     ({g_layer[2].ram_we, g_layer[1].ram_we, g_layer[0].ram_we}),
-    .wr_addr    (wr_addr)
+    .wr_addr    (wr_addr),
+    .issue      (issue),
+    .choice     (choice),
+    .choice_len (choice_len),
+    .eligible   (eligible),
+    .len        ({len[2], len[1], len[0]})
 );
