@@ -30,7 +30,7 @@ DR-2  Header sectors thrash at roll 10     high     One-byte headers in 32-byte 
                                                     cache, header prefetch               window), full size: not yet (make
                                                                                          release did not complete)
 DR-3  Demand and prefetch allocate the     high     One in-order allocation stage per    make model (lookup pipeline model),
-      same tile or victim in one set                half, merge on tile, replay on set,  unit-cache (demand_prefetch)
+      same tile or victim in one set                half, merge on tile, hold on set,    unit-cache (demand_prefetch)
                                                     in-flight ways never victims
 DR-4  Pin numbers wrap within a frame      medium   Pins as wide as a frame's quad       unit-cache (frame of 10,240 quads with
                                                     count, cleared by flush              the victim assertion)

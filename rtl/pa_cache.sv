@@ -70,6 +70,7 @@ module pa_cache
       .cnt_miss         (cnt_miss),
       .cnt_prefetch_fill(cnt_prefetch_fill),
       .cnt_pf_late      (cnt_pf_late),
+      .pf_lead          (cfg.pf_lead),
       .busy             (dir_busy)
   );
 
@@ -121,7 +122,7 @@ module pa_cache
 
   // The cache uses only the source size, border mode and colors
   assign unused_cfg = ^{cfg.eb_base, cfg.hdr_base, cfg.mesh_en, cfg.mesh_base, cfg.cell_w,
-                        cfg.cell_h, cfg.dither, cfg.layer, cfg.pf_lead};
+                        cfg.cell_h, cfg.dither, cfg.layer};
 
   assign busy = lookup_busy || queue_busy || sampler_busy || dir_busy;
 

@@ -49,6 +49,25 @@ package pa_cache_pkg;
     return set - row;
   endfunction
 
+  // Raster position of a touch, output line above quad column
+  localparam int unsigned STAMP_W = OUT_Y_W + OUT_QX_W;
+
+  typedef logic [STAMP_W-1:0] stamp_t;
+
+  // Directory entry of one way, as read out for a set
+
+  typedef struct packed {
+    slot_state_e state;
+    tag_t        tag;
+    ticket_t     ticket;
+    seq_t        pin;
+    stamp_t      stamp;
+    logic        pin_valid;
+    logic        held;
+    logic        pref;
+    logic        pf_fill;
+  } dir_slot_t;
+
   // ==========================================================================
   // Store geometry
   // ==========================================================================

@@ -14,8 +14,8 @@ interface pa_dir_if;
   rtt_id_t    [CACHE_HALVES-1:0]               req_id;
   seq_t       [CACHE_HALVES-1:0]               req_seq;
 
-  // Output line of the quad being looked up, used as replacement age
-  logic       [     OUT_Y_W-1:0]               epoch;
+  // Raster position of the quad being looked up, used as replacement age
+  stamp_t                                      epoch;
 
   // Lookup result, one per half per clock
   logic       [CACHE_HALVES-1:0]               rsp_valid;

@@ -19,6 +19,7 @@ module pa_tile_dir
     output logic                 [CNT_INC_W-1:0] cnt_miss,
     output logic                 [CNT_INC_W-1:0] cnt_prefetch_fill,
     output logic                 [CNT_INC_W-1:0] cnt_pf_late,
+    input  logic                 [PF_LEAD_W-1:0] pf_lead,
     output logic                                 busy
 );
 
@@ -28,7 +29,6 @@ module pa_tile_dir
   localparam int unsigned FillDepth = 4;
   localparam int unsigned FillCountW = $clog2(FillDepth + 1);
   localparam int unsigned PrefCountW = $clog2(CACHE_SLOTS + 1);
-  localparam int unsigned StampW = OUT_Y_W;
 
   typedef enum logic [1:0] {
     REQ_DEMAND   = 2'd0,
@@ -46,7 +46,6 @@ module pa_tile_dir
     way_t                way;
   } dir_req_t;
 
-  typedef logic [StampW-1:0] stamp_t;
   typedef logic [CACHE_WAYS-1:0] way_mask_t;
 
   // Directory entry readback fields
@@ -77,7 +76,8 @@ module pa_tile_dir
   logic          [      SLOT_W-1:0] dbg_slot;
   logic          [CACHE_HALVES-1:0] dbg_push;
   logic          [CACHE_HALVES-1:0] dbg_direct;
-  logic          [CACHE_HALVES-1:0] dbg_direct_q;
+  logic          [CACHE_HALVES-1:0] dbg_direct_read;
+  logic          [CACHE_HALVES-1:0] dbg_direct_write;
   logic          [CACHE_HALVES-1:0] dbg_rsp;
   dir_readback_t [CACHE_HALVES-1:0] dbg_data;
 
@@ -85,9 +85,10 @@ module pa_tile_dir
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      dbg_pending  <= 1'b0;
-      dbg_queued   <= 1'b0;
-      dbg_direct_q <= '0;
+      dbg_pending      <= 1'b0;
+      dbg_queued       <= 1'b0;
+      dbg_direct_read  <= '0;
+      dbg_direct_write <= '0;
     end else begin
       if (dbg.req_valid && dbg.req_ready) begin
         dbg_pending <= 1'b1;
@@ -99,7 +100,8 @@ module pa_tile_dir
       end else if (|dbg_push) begin
         dbg_queued <= 1'b1;
       end
-      dbg_direct_q <= dbg_direct;
+      dbg_direct_read  <= dbg_direct;
+      dbg_direct_write <= dbg_direct_read;
     end
   end
 
@@ -191,6 +193,33 @@ module pa_tile_dir
   end
 
   // ==========================================================================
+  // Touch positions
+  // ==========================================================================
+  // Touches are raster positions, so a tile that demand passed in this line
+  // without using it is older than one it used at a later column of the line
+  // before. Demand is about PREFETCH.LEAD lines behind the prefetch walk, so
+  // a prefetch touches its slot that many lines later. Its tile then does not
+  // age before demand reaches it, and it ages normally if demand never does.
+  // Until the first demand lookup of a frame the lookup still shows the last
+  // quad of the frame before, so position 0 is taken instead.
+  stamp_t                epoch;
+  logic   [ OUT_Y_W-1:0] epoch_line;
+  logic   [OUT_QX_W-1:0] epoch_qx;
+  logic   [   OUT_Y_W:0] pf_line;
+  stamp_t                pf_stamp;
+  stamp_t                recent_floor;
+
+  assign epoch      = demand_seen ? dir.epoch : '0;
+  assign epoch_line = epoch[STAMP_W-1-:OUT_Y_W];
+  assign epoch_qx   = epoch[OUT_QX_W-1:0];
+  assign pf_line    = (OUT_Y_W + 1)'(epoch_line) + (OUT_Y_W + 1)'(pf_lead);
+
+  always_ff @(posedge clk) begin
+    pf_stamp     <= {pf_line[OUT_Y_W] ? {OUT_Y_W{1'b1}} : pf_line[OUT_Y_W-1:0], epoch_qx};
+    recent_floor <= (epoch_line == '0) ? '0 : {epoch_line - 1'b1, epoch_qx};
+  end
+
+  // ==========================================================================
   // Halves
   // ==========================================================================
   logic      [CACHE_HALVES-1:0] fill_push;
@@ -236,7 +265,8 @@ module pa_tile_dir
     logic                                         queue_ahead;
     logic                                         push;
     dir_req_t                                     push_req;
-    logic                                         read_fire;
+    logic                                         select_fire;
+    logic                                         r_hold;
     logic                                         w_done;
     logic                                         w_replay;
 
@@ -255,7 +285,7 @@ module pa_tile_dir
     assign dbg_push[h] = rst_n && queue_room && !dir.req_valid[h]
         && dbg_pending && !dbg_queued && (dbg_slot[SLOT_W-1] == HALF_W'(h));
     assign dbg_direct[h] = rst_n && discard && dbg_pending && !dbg_queued
-        && !dbg_direct_q[h] && (dbg_slot[SLOT_W-1] == HALF_W'(h));
+        && !dbg_direct_read[h] && !dbg_direct_write[h] && (dbg_slot[SLOT_W-1] == HALF_W'(h));
     // A prefetch is taken only while the fill queue has room for it and for
     // every request ahead of it, so it never reaches the write stage without
     // room and is never dropped for that reason.
@@ -294,7 +324,7 @@ module pa_tile_dir
     end
 
     assign queue_ahead = queue_issued < queue_count;
-    assign read_fire   = !discard && !w_replay && queue_ahead;
+    assign select_fire = !discard && !w_replay && !r_hold && queue_ahead;
 
     always_ff @(posedge clk) begin
       if (!rst_n || discard) begin
@@ -307,7 +337,7 @@ module pa_tile_dir
         if (w_replay) begin
           queue_issued <= '0;
         end else begin
-          queue_issued <= queue_issued + QueueCntW'(read_fire) - QueueCntW'(w_done);
+          queue_issued <= queue_issued + QueueCntW'(select_fire) - QueueCntW'(w_done);
         end
       end
     end
@@ -315,13 +345,157 @@ module pa_tile_dir
     assign queue_busy[h] = queue_count != '0;
 
     // ========================================================================
+    // Select stage
+    // ========================================================================
+    // The set of the next request is selected from the slot arrays and
+    // registered, together with the updates written in the same clock, so
+    // that the copy always equals the arrays. The 64-to-1 select and the
+    // victim choice then sit in separate clocks.
+    dir_req_t                   s_req;
+    set_t                       s_set;
+    logic                       s_load;
+    dir_slot_t [CACHE_WAYS-1:0] s_way;
+    way_t                       s_newest;
+
+    assign s_req  = dbg_direct[h] ? dbg_req : queue[QueuePtrW'(queue_head+queue_issued)];
+    assign s_set  = s_req.set;
+    assign s_load = select_fire || dbg_direct[h];
+
+    always_comb begin
+      s_newest = st_newest[s_set];
+      for (int w = 0; w < CACHE_WAYS; w++) begin
+        s_way[w] = '{
+            state: st_state[s_set][w],
+            tag: st_tag[s_set][w],
+            ticket: st_ticket[s_set][w],
+            pin: st_pin[s_set][w],
+            stamp: st_stamp[s_set][w],
+            pin_valid: st_pin_valid[s_set][w],
+            held: st_held[s_set][w],
+            pref: st_pref[s_set][w],
+            pf_fill: st_pf_fill[s_set][w]
+        };
+      end
+    end
+
+    // Forwarding of this clock's writes
+    logic                       do_hit;
+    logic                       do_alloc;
+    way_t                       hit_way;
+    way_t                       victim;
+    set_t                       w_set;
+    tag_t                       w_tag;
+    dir_req_t                   w_req;
+    logic                       is_demand;
+    logic                       is_prefetch;
+    stamp_t                     touch_stamp;
+    logic                       done_here;
+    logic                       pin_here;
+    set_t                       pin_set;
+    way_t                       pin_way;
+    set_t                       done_set;
+    way_t                       done_way;
+
+    set_t                       r_set;
+    tag_t                       r_tag;
+    dir_slot_t [CACHE_WAYS-1:0] r_way;
+    way_t                       r_newest;
+    set_t                       copy_set;
+    dir_slot_t [CACHE_WAYS-1:0] copy_base;
+    dir_slot_t [CACHE_WAYS-1:0] copy_next;
+    way_t                       copy_newest;
+
+    assign copy_set = s_load ? s_set : r_set;
+
+    always_comb begin
+      copy_base   = s_load ? s_way : r_way;
+      copy_newest = s_load ? s_newest : r_newest;
+      if (do_alloc && (w_set == copy_set)) begin
+        copy_newest = victim;
+      end
+      for (int w = 0; w < CACHE_WAYS; w++) begin
+        copy_next[w] = copy_base[w];
+        if (done_here && (done_set == copy_set) && (done_way == way_t'(w))) begin
+          copy_next[w].state = fill_done.done_err ? SLOT_ERROR : SLOT_VALID;
+        end
+        if (pin_here && (pin_set == copy_set) && (pin_way == way_t'(w))) begin
+          copy_next[w].pin_valid = 1'b1;
+          copy_next[w].held      = 1'b0;
+          copy_next[w].pin       = dir.pin_seq[h];
+          copy_next[w].stamp     = epoch;
+        end
+        if (do_hit && (w_set == copy_set) && (hit_way == way_t'(w))) begin
+          copy_next[w].stamp = touch_stamp;
+          if (is_demand) begin
+            copy_next[w].pin_valid = 1'b1;
+            copy_next[w].held      = 1'b1;
+            copy_next[w].pref      = 1'b0;
+            copy_next[w].pin       = w_req.seq;
+          end
+        end
+        if (do_alloc && (w_set == copy_set) && (victim == way_t'(w))) begin
+          copy_next[w].state     = SLOT_PENDING;
+          copy_next[w].tag       = w_tag;
+          copy_next[w].ticket    = alloc_ticket[h];
+          copy_next[w].pin_valid = is_demand;
+          copy_next[w].held      = is_demand;
+          copy_next[w].pref      = is_prefetch;
+          copy_next[w].pf_fill   = is_prefetch;
+          copy_next[w].stamp     = touch_stamp;
+          if (is_demand) begin
+            copy_next[w].pin = w_req.seq;
+          end
+        end
+      end
+    end
+
+    // ========================================================================
+    // Select-to-read registers
+    // ========================================================================
+    // A request of the set that the write stage allocates in, for another
+    // tile, stays in the read stage for one more clock, in which its copy
+    // takes the allocation. It then leaves with an exact set, where it would
+    // otherwise have to replay.
+    logic     r_valid;
+    dir_req_t r_req;
+
+    assign r_hold = r_valid && do_alloc && (w_set == r_set) && (w_tag != r_tag);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || discard) begin
+        r_valid <= 1'b0;
+      end else begin
+        r_valid <= select_fire || r_hold;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (s_load) begin
+        r_req <= s_req;
+      end
+    end
+
+    // The copy is cleared with the arrays at a flush
+    always_ff @(posedge clk) begin
+      r_set    <= copy_set;
+      r_way    <= copy_next;
+      r_newest <= copy_newest;
+      if (!rst_n || frame.flush) begin
+        r_newest <= '0;
+        for (int w = 0; w < CACHE_WAYS; w++) begin
+          r_way[w].state     <= SLOT_INVALID;
+          r_way[w].pin_valid <= 1'b0;
+          r_way[w].held      <= 1'b0;
+          r_way[w].pref      <= 1'b0;
+        end
+      end
+    end
+
+    // ========================================================================
     // Read stage
     // ========================================================================
-    // The read stage resolves the tag match and the victim from the set as
-    // read, so the write stage only chooses the outcome.
-    dir_req_t                     r_req;
-    set_t                         r_set;
-    tag_t                         r_tag;
+    // The read stage resolves the tag match and the victim from the copy,
+    // so the write stage only chooses the outcome.
     slot_state_e [CACHE_WAYS-1:0] r_state;
     tag_t        [CACHE_WAYS-1:0] r_way_tag;
     ticket_t     [CACHE_WAYS-1:0] r_ticket;
@@ -331,28 +505,19 @@ module pa_tile_dir
     way_mask_t                    r_held;
     way_mask_t                    r_pref;
     way_mask_t                    r_pf_fill;
-    way_t                         r_newest;
-    stamp_t                       recent_floor;
-
-    assign r_req = dbg_direct[h] ? dbg_req : queue[QueuePtrW'(queue_head+queue_issued)];
-    assign r_set = r_req.set;
     assign r_tag = {r_req.tx[TILE_X_W-1-:TAG_X_W], r_req.ty};
 
-    // A slot is recent when touched in this output line or the one before
-    assign recent_floor = (dir.epoch == '0) ? '0 : dir.epoch - 1'b1;
-
     always_comb begin
-      r_newest = st_newest[r_set];
       for (int w = 0; w < CACHE_WAYS; w++) begin
-        r_state[w]     = st_state[r_set][w];
-        r_way_tag[w]   = st_tag[r_set][w];
-        r_ticket[w]    = st_ticket[r_set][w];
-        r_pin[w]       = st_pin[r_set][w];
-        r_stamp[w]     = st_stamp[r_set][w];
-        r_pin_valid[w] = st_pin_valid[r_set][w];
-        r_held[w]      = st_held[r_set][w];
-        r_pref[w]      = st_pref[r_set][w];
-        r_pf_fill[w]   = st_pf_fill[r_set][w];
+        r_state[w]     = r_way[w].state;
+        r_way_tag[w]   = r_way[w].tag;
+        r_ticket[w]    = r_way[w].ticket;
+        r_pin[w]       = r_way[w].pin;
+        r_stamp[w]     = r_way[w].stamp;
+        r_pin_valid[w] = r_way[w].pin_valid;
+        r_held[w]      = r_way[w].held;
+        r_pref[w]      = r_way[w].pref;
+        r_pf_fill[w]   = r_way[w].pf_fill;
       end
     end
 
@@ -377,24 +542,22 @@ module pa_tile_dir
     // ========================================================================
     // Least recently touched eligible way. When every eligible way was
     // touched in this line or the last, the set holds more live tiles than
-    // ways, and the newest allocation is replaced to keep the older ones.
+    // ways, and the newest allocation is replaced to keep the older ones,
+    // unless it is a prefetched tile that demand has not reached yet.
     // The way that the write stage hits in this clock is excluded, because
     // its pin and HELD are written only at the end of the clock.
-    logic      do_hit;
-    way_t      hit_way;
-    set_t      w_set;
     way_mask_t r_invalid;
+    way_mask_t r_recent;
     way_mask_t r_eligible;
     way_mask_t r_victim_vec;
     way_t      r_victim;
 
     always_comb begin
       way_mask_t lru;
-      way_mask_t recent;
       logic      crowded;
       for (int w = 0; w < CACHE_WAYS; w++) begin
         r_invalid[w] = r_state[w] == SLOT_INVALID;
-        recent[w] = r_stamp[w] >= recent_floor;
+        r_recent[w] = r_stamp[w] >= recent_floor;
         r_eligible[w] = r_invalid[w] || ((r_state[w] != SLOT_PENDING) && !r_held[w]
             && !(r_pin_valid[w] && (r_pin[w] >= retire.retired)));
       end
@@ -412,14 +575,14 @@ module pa_tile_dir
             lru[w] = 1'b0;
           end
         end
-        if (r_eligible[w] && !recent[w]) begin
+        if (r_eligible[w] && !r_recent[w]) begin
           crowded = 1'b0;
         end
       end
 
       if ((r_eligible & r_invalid) != '0) begin
         r_victim_vec = r_eligible & r_invalid & ~((r_eligible & r_invalid) - 1'b1);
-      end else if (crowded && r_eligible[r_newest]) begin
+      end else if (crowded && r_eligible[r_newest] && !r_pref[r_newest]) begin
         r_victim_vec = way_mask_t'(1) << r_newest;
       end else begin
         r_victim_vec = lru;
@@ -436,11 +599,8 @@ module pa_tile_dir
     // ========================================================================
     // Read-to-write registers
     // ========================================================================
-    // The set fields are captured whenever a request waits to be read. A
-    // capture under a replay is dropped with its valid bit.
+    // A request read under a replay or a hold is dropped with its valid bit.
     logic          w_valid;
-    dir_req_t      w_req;
-    tag_t          w_tag;
     logic          w_hit;
     way_t          w_hit_way;
     logic          w_hit_pending;
@@ -448,8 +608,8 @@ module pa_tile_dir
     logic          w_hit_pref;
     logic          w_hit_pf_fill;
     logic          victim_found;
-    way_t          victim;
     logic          w_victim_pref;
+    logic          w_victim_live;
     dir_readback_t w_dbg_data;
 
     assign w_set = w_req.set;
@@ -464,12 +624,12 @@ module pa_tile_dir
       if (!rst_n || discard) begin
         w_valid <= 1'b0;
       end else begin
-        w_valid <= read_fire;
+        w_valid <= r_valid && !w_replay && !r_hold;
       end
     end
 
     always_ff @(posedge clk) begin
-      if (queue_ahead) begin
+      if (r_valid && !r_hold) begin
         w_req         <= r_req;
         w_tag         <= r_tag;
         w_hit         <= r_hit_vec != '0;
@@ -481,6 +641,7 @@ module pa_tile_dir
         victim_found  <= r_eligible != '0;
         victim        <= r_victim;
         w_victim_pref <= !r_invalid[r_victim] && r_pref[r_victim];
+        w_victim_live <= !r_invalid[r_victim] && r_recent[r_victim];
       end
     end
 
@@ -490,7 +651,7 @@ module pa_tile_dir
     assign dbg_way = r_req.way;
 
     always_ff @(posedge clk) begin
-      if ((queue_ahead || dbg_direct[h]) && (r_req.kind == REQ_DEBUG)) begin
+      if ((r_valid || dbg_direct_read[h]) && (r_req.kind == REQ_DEBUG)) begin
         w_dbg_data <= '{
             zero: '0,
             prefetched: r_pref[dbg_way],
@@ -527,14 +688,12 @@ module pa_tile_dir
     logic    hit;
     logic    hit_pending;
     ticket_t hit_ticket;
-    logic    is_demand;
-    logic    is_prefetch;
     logic    is_debug;
-    logic    do_alloc;
     logic    no_victim;
     logic    w_stall;
 
     assign is_demand   = w_req.kind == REQ_DEMAND;
+    assign touch_stamp = is_prefetch ? pf_stamp : epoch;
     assign is_prefetch = w_req.kind == REQ_PREFETCH;
     assign is_debug    = w_req.kind == REQ_DEBUG;
     assign same_set    = last_valid && (last_set == w_set);
@@ -554,19 +713,18 @@ module pa_tile_dir
       do_alloc  = 1'b0;
       no_victim = 1'b0;
       if (w_valid && !discard) begin
-        // The set was read before the previous allocation was written, so
-        // any other request to that set replays, a hit included.
+        // After an allocation only a request for the same tile can follow
+        // in its set, because any other one was held in the read stage.
         if (is_debug) begin
           w_done = 1'b1;
         end else if (merge) begin
           w_done = 1'b1;
           do_hit = 1'b1;
-        end else if (same_set && last_alloc) begin
-          w_replay = 1'b1;
         end else if (hit) begin
           w_done = 1'b1;
           do_hit = 1'b1;
-        end else if (is_prefetch && (!victim_found || !fill_room[h] || !pref_room)) begin
+        end else if (is_prefetch && (!victim_found || !fill_room[h] || !pref_room
+                     || w_victim_live)) begin
           w_done = 1'b1;
         end else if (!victim_found || !fill_room[h]) begin
           w_replay  = 1'b1;
@@ -612,6 +770,24 @@ module pa_tile_dir
       end
     end
 
+    // ========================================================================
+    // Dropped prefetch report
+    // ========================================================================
+    always_ff @(posedge clk) begin
+      if (!rst_n || discard) begin
+        pref.tile_drop[h] <= 1'b0;
+      end else begin
+        pref.tile_drop[h] <= is_prefetch && w_done && !do_hit && !do_alloc;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (is_prefetch && w_done) begin
+        pref.drop_tx[h] <= w_req.tx;
+        pref.drop_ty[h] <= w_req.ty;
+      end
+    end
+
     assign ev_lookup[h] = is_demand && (do_hit || do_alloc);
     assign ev_miss[h] = is_demand && do_alloc;
     assign ev_pref_fill[h] = is_prefetch && do_alloc;
@@ -649,25 +825,18 @@ module pa_tile_dir
     // ========================================================================
     // Debug readback
     // ========================================================================
-    assign dbg_rsp[h]  = (w_valid && !discard && is_debug) || dbg_direct_q[h];
+    assign dbg_rsp[h] = (w_valid && !discard && is_debug) || dbg_direct_write[h];
     assign dbg_data[h] = w_dbg_data;
 
     // ========================================================================
     // Slot update
     // ========================================================================
-    logic done_here;
-    logic pin_here;
-    set_t pin_set;
-    way_t pin_way;
-    set_t done_set;
-    way_t done_way;
-
     assign done_here = fill_done.done_valid && (fill_done.done_slot[SLOT_W-1] == HALF_W'(h));
-    assign done_set  = fill_done.done_slot[HALF_ADDR_W-1:WAY_W];
-    assign done_way  = fill_done.done_slot[WAY_W-1:0];
-    assign pin_here  = dir.pin_valid[h] && !discard;
-    assign pin_set   = dir.pin_addr[h][HALF_ADDR_W-1:WAY_W];
-    assign pin_way   = dir.pin_addr[h][WAY_W-1:0];
+    assign done_set = fill_done.done_slot[HALF_ADDR_W-1:WAY_W];
+    assign done_way = fill_done.done_slot[WAY_W-1:0];
+    assign pin_here = dir.pin_valid[h] && !discard;
+    assign pin_set = dir.pin_addr[h][HALF_ADDR_W-1:WAY_W];
+    assign pin_way = dir.pin_addr[h][WAY_W-1:0];
 
     // Later writes in each block take priority: an allocation over a hit,
     // a hit over a table write-back, and an allocation over a completion.
@@ -712,11 +881,11 @@ module pa_tile_dir
     always_ff @(posedge clk) begin
       if (pin_here) begin
         st_pin[pin_set][pin_way]   <= dir.pin_seq[h];
-        st_stamp[pin_set][pin_way] <= dir.epoch;
+        st_stamp[pin_set][pin_way] <= epoch;
       end
 
       if (do_hit) begin
-        st_stamp[w_set][hit_way] <= dir.epoch;
+        st_stamp[w_set][hit_way] <= touch_stamp;
         if (is_demand) begin
           st_pin[w_set][hit_way] <= w_req.seq;
         end
@@ -726,7 +895,7 @@ module pa_tile_dir
         st_tag[w_set][victim]     <= w_tag;
         st_ticket[w_set][victim]  <= alloc_ticket[h];
         st_pf_fill[w_set][victim] <= is_prefetch;
-        st_stamp[w_set][victim]   <= dir.epoch;
+        st_stamp[w_set][victim]   <= touch_stamp;
         if (is_demand) begin
           st_pin[w_set][victim] <= w_req.seq;
         end

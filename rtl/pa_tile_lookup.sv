@@ -384,7 +384,7 @@ module pa_tile_lookup
     end
   end
 
-  assign dir.epoch = pass.data.rec.line;
+  assign dir.epoch = {pass.data.rec.line, pass.data.rec.qx};
 
   // ==========================================================================
   // Table update

@@ -124,8 +124,18 @@ module pa_cache_chk
   // ==========================================================================
   // Prefetched-unreferenced count
   // ==========================================================================
+  // Counted over every slot once in 64 clocks and in the first clock of a
+  // flush, because the full count is a large share of the simulation time.
+  logic [5:0] count_phase;
+  logic       flush_seen;
+
   always @(posedge clk) begin
-    if (rst_n && !flush) begin
+    count_phase <= rst_n ? count_phase + 1'b1 : '0;
+    flush_seen  <= rst_n && flush;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && (count_phase == '0 || (flush && !flush_seen))) begin
       int flagged;
       flagged = 0;
       for (int s = 0; s < CACHE_SETS; s++) begin

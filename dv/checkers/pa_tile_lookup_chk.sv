@@ -26,29 +26,60 @@ module pa_tile_lookup_chk
   // ==========================================================================
   // Table
   // ==========================================================================
+  // Each property is reduced over the table first and asserted once per
+  // clock, to keep the simulation time down.
   always @(posedge clk) begin
     if (rst_n) begin
+      logic over;
+      logic duplicate;
+      int   half;
+      int   first;
+      int   second;
+      over      = 1'b0;
+      duplicate = 1'b0;
+      half      = 0;
+      first     = 0;
+      second    = 0;
       for (int h = 0; h < CACHE_HALVES; h++) begin
         for (int a = 0; a < RTT_ENTRIES; a++) begin
-          a_refs_bound :
-          assert (rtt_refs[h][a] <= REF_W'(REF_MAX))
-          else $error("lookup: table entry %0d/%0d has %0d references", h, a, rtt_refs[h][a]);
-          for (int b = a + 1; b < RTT_ENTRIES; b++) begin
-            a_unique_entry :
-            assert (!(rtt_valid[h][a] && rtt_valid[h][b] && rtt_tx[h][a] == rtt_tx[h][b]
-                      && rtt_ty[h][a] == rtt_ty[h][b]))
-            else
-              $error(
-                  "lookup: tile (%0d, %0d) in table entries %0d and %0d of half %0d",
-                  rtt_tx[h][a],
-                  rtt_ty[h][a],
-                  a,
-                  b,
-                  h
-              );
+          if (!over && rtt_refs[h][a] > REF_W'(REF_MAX)) begin
+            over  = 1'b1;
+            half  = h;
+            first = a;
           end
         end
       end
+      a_refs_bound :
+      assert (!over)
+      else
+        $error(
+            "lookup: table entry %0d/%0d has %0d references", half, first, rtt_refs[half][first]
+        );
+
+      for (int h = 0; h < CACHE_HALVES; h++) begin
+        for (int a = 0; a < RTT_ENTRIES; a++) begin
+          for (int b = a + 1; b < RTT_ENTRIES; b++) begin
+            if (!duplicate && rtt_valid[h][a] && rtt_valid[h][b] && rtt_tx[h][a] == rtt_tx[h][b]
+                && rtt_ty[h][a] == rtt_ty[h][b]) begin
+              duplicate = 1'b1;
+              half      = h;
+              first     = a;
+              second    = b;
+            end
+          end
+        end
+      end
+      a_unique_entry :
+      assert (!duplicate)
+      else
+        $error(
+            "lookup: tile (%0d, %0d) in table entries %0d and %0d of half %0d",
+            rtt_tx[half][first],
+            rtt_ty[half][first],
+            first,
+            second,
+            half
+        );
     end
   end
 

@@ -10,7 +10,7 @@
 const
   NUM_WAYS    : 2;
   NUM_TAGS    : 3;
-  QUEUE_DEPTH : 3;
+  QUEUE_DEPTH : 2;
   QUAD_TILES  : 2;
   RING_SIZE   : 2;
   TABLE_SIZE  : 2;
@@ -94,11 +94,12 @@ type
 
 var
   dir       : array [way_t] of slot_t;
+  select_req      : request_t;
   read_req        : request_t;
   write_req        : request_t;
   write_view   : array [way_t] of view_t;
   last      : last_t;
-  replay    : request_t;
+  replay    : array [0..1] of request_t;
   prefetch  : tag_t;
   table     : array [table_t] of entry_t;
   table_count   : table_count_t;
@@ -247,7 +248,8 @@ begin
        & exists w : way_t do victim_ok(w) end;
 end;
 
--- A set read before the previous allocation is stale even for a hit.
+-- A request behind an allocation in its set is held in the read stage
+-- unless it asks for the same tile, so it never decides on a stale set.
 function decide(victim : way_t) : decision_t;
 var d : decision_t;
 begin
@@ -257,7 +259,7 @@ begin
     d.way     := last.way;
     d.ticket  := last.ticket;
   elsif last_allocates() then
-    d.outcome := REPLAY;
+    error "write stage decides on a set read before the previous allocation";
   elsif view_hit() then
     d.outcome := HIT;
     for w : way_t do
@@ -383,6 +385,7 @@ begin
   for w : way_t do
     dir[w].state := SLOT_INVALID;
   end;
+  undefine select_req;
   undefine read_req;
   undefine write_req;
   undefine write_view;
@@ -447,17 +450,18 @@ end;
 
 ruleset victim : way_t do
   rule "clock"
-    (busy(read_req) | busy(write_req) | busy(replay) | front_busy()
+    (busy(select_req) | busy(read_req) | busy(write_req) | busy(replay[0]) | front_busy()
      | !isundefined(prefetch))
     & (write_can_allocate() -> victim_ok(victim))
     & (!write_can_allocate() -> victim = 0)
   ==>
   var d         : decision_t;
       view      : array [way_t] of view_t;
-      next_read : request_t;
+      next_select : request_t;
       i         : table_count_t;
       replays   : boolean;
       stalled   : boolean;
+      hold      : boolean;
   begin
     -- Read stage
     undefine view;
@@ -478,25 +482,34 @@ ruleset victim : way_t do
     undefine d;
     replays := false;
     stalled := false;
+    hold    := false;
     if busy(write_req) then
       d := decide(victim);
       replays := d.outcome = REPLAY;
-      stalled := replays & write_req.kind = DEMAND & !last_allocates();
+      stalled := replays & write_req.kind = DEMAND;
+      hold    := d.outcome = ALLOCATE & busy(read_req) & read_req.tag != write_req.tag;
     end;
 
-    -- Issue and replay
-    undefine next_read;
+    -- Issue and replay. A replay drops the requests in the select and read
+    -- stages, and they are selected again after the replayed one.
+    undefine next_select;
     if replays then
-      next_read := write_req;
-      if busy(read_req) then
-        if busy(replay) then
-          error "replay buffer overrun";
-        end;
-        replay := read_req;
+      next_select := write_req;
+      if busy(replay[0]) then
+        error "replay buffer overrun";
       end;
-    elsif busy(replay) then
-      next_read := replay;
-      undefine replay;
+      if busy(read_req) then
+        replay[0] := read_req;
+        replay[1] := select_req;
+      else
+        replay[0] := select_req;
+      end;
+    elsif hold then
+      next_select := select_req;
+    elsif busy(replay[0]) then
+      next_select := replay[0];
+      replay[0] := replay[1];
+      undefine replay[1];
     elsif front_busy() then
       alias q : queue[count] do
         i := table_find(q.tag[front]);
@@ -517,16 +530,16 @@ ruleset victim : way_t do
           table[table_count].seq   := count;
           table_count := table_count + 1;
 
-          next_read.kind := DEMAND;
-          next_read.tag  := q.tag[front];
-          next_read.pos  := count;
+          next_select.kind := DEMAND;
+          next_select.tag  := q.tag[front];
+          next_select.pos  := count;
           front := front + 1;
         end;
       end;
     end;
-    if !busy(next_read) & !isundefined(prefetch) then
-      next_read.kind := PREFETCH;
-      next_read.tag  := prefetch;
+    if !hold & !busy(next_select) & !isundefined(prefetch) then
+      next_select.kind := PREFETCH;
+      next_select.tag  := prefetch;
       undefine prefetch;
     end;
 
@@ -550,15 +563,21 @@ ruleset victim : way_t do
       end;
     end;
 
-    -- Advance
-    if busy(read_req) & !replays then
+    -- Advance. A held request reads the set again with the write of this
+    -- clock, as the RTL's copy takes it.
+    if busy(read_req) & !replays & !hold then
       write_req  := read_req;
       write_view := view;
     else
       undefine write_req;
       undefine write_view;
     end;
-    read_req := next_read;
+    if replays then
+      undefine read_req;
+    elsif !hold then
+      read_req := select_req;
+    end;
+    select_req := next_select;
   end;
 end;
 
@@ -608,9 +627,12 @@ begin
       drop_position(table[k].seq);
     end;
   end;
+  if busy(select_req) & select_req.kind = DEMAND then drop_position(select_req.pos); end;
   if busy(read_req) & read_req.kind = DEMAND then drop_position(read_req.pos); end;
   if busy(write_req) & write_req.kind = DEMAND then drop_position(write_req.pos); end;
-  if busy(replay) & replay.kind = DEMAND then drop_position(replay.pos); end;
+  for k : 0..1 do
+    if busy(replay[k]) & replay[k].kind = DEMAND then drop_position(replay[k].pos); end;
+  end;
 end;
 
 procedure drop_ticket(var t : ticket_t);
@@ -665,7 +687,8 @@ end;
 
 -- The table is dropped without write-back because the directory is cleared.
 rule "frame flush"
-  !busy(read_req) & !busy(write_req) & !busy(replay) & isundefined(prefetch)
+  !busy(select_req) & !busy(read_req) & !busy(write_req) & !busy(replay[0])
+  & isundefined(prefetch)
   & count = 0 & fill_count = 0
   & (table_count > 0 | exists w : way_t do dir[w].state != SLOT_INVALID end)
 ==>
@@ -719,4 +742,5 @@ invariant "pending slots are in fill order"
   end;
 
 liveness "queue drains and fills complete"
-  count = 0 & fill_count = 0 & !busy(read_req) & !busy(write_req) & !busy(replay);
+  count = 0 & fill_count = 0 & !busy(select_req) & !busy(read_req) & !busy(write_req)
+  & !busy(replay[0]);

@@ -61,12 +61,6 @@ module tb_cache;
   int     errors;
   string  test_name;
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > watchdog_limit) begin
-      $fatal(1, "tb_cache: watchdog expired at cycle %0d in %s", cycle, test_name);
-    end
-  end
 
   task automatic fail(string msg);
     errors++;
@@ -274,8 +268,8 @@ module tb_cache;
   // ==========================================================================
   // Quad source and scoreboard
   // ==========================================================================
-  quad_coord_t quad_queue       [$];
-  samp_quad_t  expect_queue     [$];
+  quad_coord_t quad_queue     [$];
+  samp_quad_t  expect_queue   [$];
   int          quad_valid_pct;
   int          pix_ready_pct;
   longint      quads_in;
@@ -283,7 +277,29 @@ module tb_cache;
   longint      first_accept;
   longint      last_accept;
 
-  bit          offer_at_release;
+  // A test that holds quads and sends no record out for StallLimit clocks
+  // has hung. The limit is far above the longest wait of any test, and the
+  // whole-run limit stays as a backstop.
+  localparam longint StallLimit = 50_000;
+
+  longint last_progress;
+  longint last_out_count;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > watchdog_limit) begin
+      $fatal(1, "tb_cache: watchdog expired at cycle %0d in %s", cycle, test_name);
+    end
+    if (quads_out != last_out_count || (quad_queue.size() == 0 && expect_queue.size() == 0)) begin
+      last_out_count <= quads_out;
+      last_progress  <= cycle;
+    end else if (cycle - last_progress > StallLimit) begin
+      $fatal(1, "tb_cache: no record out for %0d clocks at cycle %0d in %s", StallLimit, cycle,
+             test_name);
+    end
+  end
+
+  bit offer_at_release;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -580,7 +596,8 @@ module tb_cache;
 
   // Event counts of the cases each test must reach
   longint ev_merge;
-  longint ev_replay_set;
+  longint ev_hold;
+  longint ev_forward;
   longint ev_no_victim;
   longint ev_fill_conflict;
   longint ev_drain;
@@ -591,8 +608,10 @@ module tb_cache;
       if (rst_n) begin
         ev_merge += longint'(u_dut.u_dir.g_half[h].w_valid && u_dut.u_dir.g_half[h].merge
                              && u_dut.u_dir.g_half[h].do_hit);
-        ev_replay_set += longint'(u_dut.u_dir.g_half[h].w_replay && u_dut.u_dir.g_half[h].same_set
-                                  && u_dut.u_dir.g_half[h].last_alloc);
+        ev_hold += longint'(u_dut.u_dir.g_half[h].r_hold);
+        ev_forward += longint'((u_dut.u_dir.g_half[h].do_alloc || u_dut.u_dir.g_half[h].do_hit)
+                               && u_dut.u_dir.g_half[h].s_load
+                               && u_dut.u_dir.g_half[h].w_set == u_dut.u_dir.g_half[h].s_set);
         ev_no_victim += longint'(u_dut.u_dir.g_half[h].no_victim);
         ev_drain += longint'(u_dut.u_lookup.drain[h]);
       end
@@ -617,7 +636,8 @@ module tb_cache;
     count_lookup_stall  = 0;
     count_ticket_wait   = 0;
     ev_merge            = 0;
-    ev_replay_set       = 0;
+    ev_hold             = 0;
+    ev_forward          = 0;
     ev_no_victim        = 0;
     ev_fill_conflict    = 0;
     ev_drain            = 0;
@@ -781,8 +801,8 @@ module tb_cache;
         name, count_lookup, count_miss, count_prefetch_fill, count_pf_late, count_lookup_stall,
         count_ticket_wait);
     $display(
-        "%s: events merge %0d set_replay %0d no_victim %0d drain %0d fill_conflict %0d split %0d",
-        name, ev_merge, ev_replay_set, ev_no_victim, ev_drain, ev_fill_conflict, ev_split);
+        "%s: events merge %0d hold %0d forward %0d no_victim %0d drain %0d fill_conflict %0d split %0d",
+        name, ev_merge, ev_hold, ev_forward, ev_no_victim, ev_drain, ev_fill_conflict, ev_split);
   endtask
 
   task automatic expect_event(string what, longint value);
@@ -808,6 +828,8 @@ module tb_cache;
     watchdog_limit       = 3_000_000;
     errors               = 0;
     cycle                = 0;
+    last_progress        = 0;
+    last_out_count       = 0;
     frame_number         = 0;
     last_write           = 0;
     fill_hold            = 1'b0;

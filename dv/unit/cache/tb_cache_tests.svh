@@ -222,7 +222,8 @@ task automatic test_demand_prefetch();
   report("demand_prefetch");
   check_counts();
   expect_event("demand and prefetch merged in flight", ev_merge);
-  expect_event("lookup replayed on a set in flight", ev_replay_set);
+  expect_event("lookup held behind an allocation in its set", ev_hold);
+  expect_event("write forwarded into the set being selected", ev_forward);
   expect_event("prefetch fill", count_prefetch_fill);
 endtask
 
@@ -645,9 +646,9 @@ always @(posedge clk) begin
   if (rst_n) begin
     for (int h = 0; h < CACHE_HALVES; h++) begin
       if (h == 0) begin
-        ev_hit_replaced += longint'(u_dut.u_dir.g_half[0].w_replay && u_dut.u_dir.g_half[0].hit
-                                    && u_dut.u_dir.g_half[0].same_set && u_dut.u_dir.g_half[0].last_alloc
-                                    && u_dut.u_dir.g_half[0].hit_way == u_dut.u_dir.g_half[0].last_way);
+        ev_hit_replaced += longint'(u_dut.u_dir.g_half[0].r_hold
+                                    && u_dut.u_dir.g_half[0].r_hit_vec != '0
+                                    && u_dut.u_dir.g_half[0].r_hit_way == u_dut.u_dir.g_half[0].victim);
       end
     end
   end
@@ -708,7 +709,7 @@ task automatic cex_hit_on_replaced_way();
     tile_quad(3, k, '{tx, tx, tx}, '{k, k, k});
   end
   repeat (400) @(posedge clk);
-  // A replaces B, B replays and takes the remaining way
+  // A replaces B, B is held, misses and takes the remaining way
   tile_quad(10, 0, '{cex_column(8), cex_column(0), cex_column(8)}, '{8, 0, 8});
   repeat (400) @(posedge clk);
   pix_ready_pct = 100;
@@ -740,9 +741,46 @@ task automatic cex_stale_directory_read();
   pix_ready_pct = 100;
   wait_idle(20000);
   report(test_name);
-  expect_event("prefetch replayed behind the allocation", ev_replay_set);
+  expect_event("prefetch held behind the allocation", ev_hold);
   if (fetch_count.exists(tile_key(cex_column(9), 9))) begin
     fail("prefetch B found a victim in a set of pinned and pending ways");
+  end
+endtask
+
+// A prefetched tile stays until demand reaches it, also when the set is
+// crowded with tiles that demand touched after the prefetch
+task automatic test_prefetch_kept();
+  int tx;
+  cex_start("prefetch_kept", 208);
+  cfg.pf_lead = PF_LEAD_W'(4);
+  for (int k = 0; k < 7; k++) begin
+    tx = cex_column(k);
+    tile_quad(0, k, '{tx, tx, tx}, '{k, k, k});
+  end
+  wait_idle(20000);
+  churn_table(0);
+  wait_idle(20000);
+  prefetch(cex_column(7), 7);
+  wait (pref_queue[0].size() == 0);
+  wait_idle(20000);
+  for (int k = 0; k < 7; k++) begin
+    tx = cex_column(k);
+    tile_quad(2, k, '{tx, tx, tx}, '{k, k, k});
+  end
+  wait_idle(20000);
+  churn_table(2);
+  wait_idle(20000);
+  tx = cex_column(8);
+  tile_quad(3, 0, '{tx, tx, tx}, '{8, 8, 8});
+  wait_idle(20000);
+  tx = cex_column(7);
+  tile_quad(4, 0, '{tx, tx, tx}, '{7, 7, 7});
+  wait_idle(20000);
+  report(test_name);
+  check_counts();
+  if (fetch_count[tile_key(cex_column(7), 7)] != 1) begin
+    fail($sformatf("prefetched tile fetched %0d times, expected once",
+                   fetch_count[tile_key(cex_column(7), 7)]));
   end
 endtask
 
@@ -878,6 +916,7 @@ task automatic run_one(string name);
     "abort": test_abort();
     "reset": test_reset();
     "frame": test_frame();
+    "prefetch_kept": test_prefetch_kept();
     "rate": test_rate();
     "cex_hit_on_replaced_way": cex_hit_on_replaced_way();
     "cex_stale_directory_read": cex_stale_directory_read();
@@ -904,6 +943,7 @@ task automatic run_tests(string name);
         "abort",
         "reset",
         "frame",
+        "prefetch_kept",
         "cex_hit_on_replaced_way",
         "cex_stale_directory_read",
         "cex_stall_without_table_writeback",
