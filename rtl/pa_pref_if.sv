@@ -13,6 +13,11 @@ interface pa_pref_if;
   logic [CACHE_HALVES-1:0][TILE_X_W-1:0]   tile_tx;
   logic [CACHE_HALVES-1:0][TILE_Y_W-1:0]   tile_ty;
 
+  // Prefetch dropped by the directory for lack of a way or room, per half
+  logic [CACHE_HALVES-1:0]                 tile_drop;
+  logic [CACHE_HALVES-1:0][TILE_X_W-1:0]   drop_tx;
+  logic [CACHE_HALVES-1:0][TILE_Y_W-1:0]   drop_ty;
+
   // Header sector prefetch, named by any tile of the sector
   logic                                    hdr_valid;
   logic                                    hdr_ready;
@@ -24,6 +29,9 @@ interface pa_pref_if;
       input  tile_ready,
       output tile_tx,
       output tile_ty,
+      input  tile_drop,
+      input  drop_tx,
+      input  drop_ty,
       output hdr_valid,
       input  hdr_ready,
       output hdr_tx,
@@ -34,7 +42,10 @@ interface pa_pref_if;
       input  tile_valid,
       output tile_ready,
       input  tile_tx,
-      input  tile_ty
+      input  tile_ty,
+      output tile_drop,
+      output drop_tx,
+      output drop_ty
   );
 
   modport hdr(

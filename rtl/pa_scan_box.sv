@@ -155,36 +155,39 @@ module pa_scan_box
     run_start_2 <= run_start_1;
   end
 
-  // Bounds over both vertex rows and all three channels
+  // Bounds of each vertex row over the three channels, as a tree of
+  // two compares, and of the column over both rows as the history is written
+  function automatic ofs_t ofs_min(ofs_t first, ofs_t second);
+    return (second < first) ? second : first;
+  endfunction
+
+  function automatic ofs_t ofs_max(ofs_t first, ofs_t second);
+    return (second > first) ? second : first;
+  endfunction
+
+  ofs_t x_lo_2[2];
+  ofs_t x_hi_2[2];
+  ofs_t y_lo_2[2];
+  ofs_t y_hi_2[2];
+
   always_ff @(posedge clk) begin
-    ofs_t x_lo;
-    ofs_t x_hi;
-    ofs_t y_lo;
-    ofs_t y_hi;
-    x_lo = OfsMax;
-    x_hi = OfsMin;
-    y_lo = OfsMax;
-    y_hi = OfsMin;
     for (int r = 0; r < 2; r++) begin
       mesh_vert_t vert;
-      ofs_t       dx   [NUM_CH];
-      ofs_t       dy   [NUM_CH];
-      vert  = (r == 0) ? mesh_top : mesh_bottom;
-      dx[0] = vert.r_dx;
-      dx[1] = vert.g_dx;
-      dx[2] = vert.b_dx;
-      dy[0] = vert.r_dy;
-      dy[1] = vert.g_dy;
-      dy[2] = vert.b_dy;
-      for (int c = 0; c < NUM_CH; c++) begin
-        if (dx[c] < x_lo) x_lo = dx[c];
-        if (dx[c] > x_hi) x_hi = dx[c];
-        if (dy[c] < y_lo) y_lo = dy[c];
-        if (dy[c] > y_hi) y_hi = dy[c];
-      end
+      vert = (r == 0) ? mesh_top : mesh_bottom;
+      x_lo_2[r] <= ofs_min(ofs_min(vert.r_dx, vert.g_dx), vert.b_dx);
+      x_hi_2[r] <= ofs_max(ofs_max(vert.r_dx, vert.g_dx), vert.b_dx);
+      y_lo_2[r] <= ofs_min(ofs_min(vert.r_dy, vert.g_dy), vert.b_dy);
+      y_hi_2[r] <= ofs_max(ofs_max(vert.r_dy, vert.g_dy), vert.b_dy);
     end
-    column_2 <= '{valid: 1'b1, x_lo: x_lo, x_hi: x_hi, y_lo: y_lo, y_hi: y_hi};
   end
+
+  assign column_2 = '{
+          valid: 1'b1,
+          x_lo: ofs_min(x_lo_2[0], x_lo_2[1]),
+          x_hi: ofs_max(x_hi_2[0], x_hi_2[1]),
+          y_lo: ofs_min(y_lo_2[0], y_lo_2[1]),
+          y_hi: ofs_max(y_hi_2[0], y_hi_2[1])
+      };
 
   // The newest column read is in entry 0. A run starts at a new line or
   // after the walk moved, and forgets the columns before it.
@@ -472,15 +475,19 @@ module pa_scan_box
   logic signed [SumW-1:0] sum_hi_16[NumAxes];
   logic                   low_w_16;
 
+  // One texel of margin on each side, and the second texel of the pair,
+  // added here in 1/64 texel so that the tile stage starts from a register
+  localparam logic signed [SumW-1:0] MarginLo = -SumW'(1 << SUBPIX_W);
+  localparam logic signed [SumW-1:0] MarginHi = SumW'(2 << SUBPIX_W);
+
   always_ff @(posedge clk) begin
     for (int a = 0; a < NumAxes; a++) begin
-      sum_lo_16[a] <= SumW'(pos_lo_15[a]) + SumW'(mesh_lo_d[StageSpan][a]);
-      sum_hi_16[a] <= SumW'(pos_hi_15[a]) + SumW'(mesh_hi_d[StageSpan][a]);
+      sum_lo_16[a] <= SumW'(pos_lo_15[a]) + SumW'(mesh_lo_d[StageSpan][a]) + MarginLo;
+      sum_hi_16[a] <= SumW'(pos_hi_15[a]) + SumW'(mesh_hi_d[StageSpan][a]) + MarginHi;
     end
     low_w_16 <= low_w_15;
   end
 
-  // One texel of margin on each side, and the second texel of the pair
   logic [TILE_X_W-1:0] tx0_17;
   logic [TILE_X_W-1:0] tx1_17;
   logic [TILE_Y_W-1:0] ty0_17;
@@ -497,15 +504,17 @@ module pa_scan_box
     for (int a = 0; a < NumAxes; a++) begin
       tex_t lo;
       tex_t hi;
+      tex_t size;
       tex_t top;
-      lo  = TexW'(sum_lo_16[a] >>> SUBPIX_W) - TexW'(1);
-      hi  = TexW'(sum_hi_16[a] >>> SUBPIX_W) + TexW'(2);
-      top = (a == 0) ? TexW'(src_w) - TexW'(1) : TexW'(src_h) - TexW'(1);
-      if (border_mode == BORDER_COLOR && (hi < 0 || lo > top)) begin
+      lo   = TexW'(sum_lo_16[a] >>> SUBPIX_W);
+      hi   = TexW'(sum_hi_16[a] >>> SUBPIX_W);
+      size = (a == 0) ? TexW'(src_w) : TexW'(src_h);
+      top  = size - TexW'(1);
+      if (border_mode == BORDER_COLOR && (hi < 0 || lo >= size)) begin
         outside = 1'b1;
       end
-      first[a] = (lo < 0) ? '0 : ((lo > top) ? top : lo);
-      last[a] = (hi < 0) ? '0 : ((hi > top) ? top : hi);
+      first[a] = (lo < 0) ? '0 : ((lo >= size) ? top : lo);
+      last[a] = (hi < 0) ? '0 : ((hi >= size) ? top : hi);
       tile_lo[a] = first[a] >> $clog2(TILE_DIM);
       tile_hi[a] = last[a] >> $clog2(TILE_DIM);
     end

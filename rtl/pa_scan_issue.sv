@@ -175,19 +175,27 @@ module pa_scan_issue
   // ==========================================================================
   // Tile stage
   // ==========================================================================
+  // Each half offers its tiles from a two-entry queue and picks a new tile
+  // only while its second entry is free at the start of the clock, so
+  // tile_ready drives nothing but the queue, the recent list and the count.
+  localparam int unsigned QueueDepth = 2;
+
   logic  [    TILE_X_W-1:0]                  t_tx0;
   logic  [    TILE_Y_W-1:0]                  t_ty0;
   mask_t                                     t_mask;
   mask_t                                     t_taken;
-  logic  [CACHE_HALVES-1:0]                  slot_valid;
-  tile_t [CACHE_HALVES-1:0]                  slot;
   logic  [CACHE_HALVES-1:0]                  accept;
   logic  [CACHE_HALVES-1:0]                  pick;
   logic  [CACHE_HALVES-1:0]                  pick_dup;
   tile_t [CACHE_HALVES-1:0]                  pick_tile;
+  tile_t [CACHE_HALVES-1:0][ QueueDepth-1:0] queue;
+  logic  [CACHE_HALVES-1:0][ QueueDepth-1:0] queue_valid;
   tile_t [CACHE_HALVES-1:0][RecentDepth-1:0] recent;
   logic  [CACHE_HALVES-1:0][RecentDepth-1:0] recent_valid;
   logic  [CACHE_HALVES-1:0][    RecentW-1:0] recent_ptr;
+  logic  [CACHE_HALVES-1:0]                  retry_due;
+  logic  [CACHE_HALVES-1:0]                  retry_go;
+  tile_t [CACHE_HALVES-1:0]                  retry_tile;
 
   always_comb begin
     t_taken = '0;
@@ -195,7 +203,7 @@ module pa_scan_issue
       logic              found;
       logic  [CandW-1:0] index;
       mask_t             half_mask;
-      accept[h] = slot_valid[h] && pref.tile_ready[h] && live;
+      accept[h] = queue_valid[h][0] && pref.tile_ready[h] && live;
       for (int n = 0; n < Cands; n++) begin
         half_mask[n] = t_mask[n] && ((t_tx0[0] ^ 1'(n % Cols)) == 1'(h));
       end
@@ -207,10 +215,15 @@ module pa_scan_issue
           index = CandW'(n);
         end
       end
-      pick[h] = found && (!slot_valid[h] || accept[h]);
+      pick[h] = found && !queue_valid[h][QueueDepth-1] && !retry_due[h];
       pick_tile[h].tx = t_tx0 + TILE_X_W'(index[ColW-1:0]);
       pick_tile[h].ty = t_ty0 + TILE_Y_W'(index[CandW-1:ColW]);
-      pick_dup[h] = slot_valid[h] && (slot[h] == pick_tile[h]);
+      pick_dup[h] = 1'b0;
+      for (int q = 0; q < QueueDepth; q++) begin
+        if (queue_valid[h][q] && queue[h][q] == pick_tile[h]) begin
+          pick_dup[h] = 1'b1;
+        end
+      end
       for (int e = 0; e < RecentDepth; e++) begin
         if (recent_valid[h][e] && recent[h][e] == pick_tile[h]) begin
           pick_dup[h] = 1'b1;
@@ -241,18 +254,101 @@ module pa_scan_issue
     end
   end
 
+  // A prefetch that the directory dropped is kept and offered again once
+  // RetryDelay clocks have passed, ahead of new tiles of its half, because
+  // the filters would never let its probe or the next line ask for it again.
+  // A drop that finds the list full is lost.
+  localparam int unsigned RetryDepth = 8;
+  localparam int unsigned RetryDelay = 64;
+  localparam int unsigned StampW = 10;
+  localparam int unsigned RetryW = $bits(tile_t) + StampW;
+
+  logic [StampW-1:0] stamp;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stamp <= '0;
+    end else begin
+      stamp <= stamp + 1'b1;
+    end
+  end
+
   for (genvar h = 0; h < CACHE_HALVES; h++) begin : g_half
+    logic                   push;
+    tile_t                  push_tile;
+    tile_t [QueueDepth-1:0] queue_next;
+    logic  [QueueDepth-1:0] valid_next;
+    logic                   drop_seen;
+    tile_t                  drop_tile;
+    logic                   retry_valid;
+    logic  [    StampW-1:0] retry_stamp;
+    logic  [    StampW-1:0] retry_age;
+
+    // Drop reports are registered before they are written
     always_ff @(posedge clk) begin
       if (!rst_n || clear) begin
-        slot_valid[h]   <= 1'b0;
+        drop_seen <= 1'b0;
+      end else begin
+        drop_seen <= pref.tile_drop[h] && live;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      drop_tile.tx <= pref.drop_tx[h];
+      drop_tile.ty <= pref.drop_ty[h];
+    end
+
+    // verilator lint_off PINCONNECTEMPTY
+    pa_fifo #(
+        .DEPTH(RetryDepth),
+        .WIDTH(RetryW)
+    ) u_retry (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (clear),
+        .in_valid (drop_seen),
+        .in_ready (),
+        .in_data  ({drop_tile, stamp}),
+        .out_valid(retry_valid),
+        .out_ready(retry_go[h]),
+        .out_data ({retry_tile[h], retry_stamp}),
+        .count    ()
+    );
+    // verilator lint_on PINCONNECTEMPTY
+
+    assign retry_age    = stamp - retry_stamp;
+    assign retry_due[h] = retry_valid && (retry_age >= StampW'(RetryDelay));
+    assign retry_go[h]  = retry_due[h] && !queue_valid[h][QueueDepth-1];
+
+    assign push         = retry_go[h] || (pick[h] && !pick_dup[h]);
+    assign push_tile    = retry_go[h] ? retry_tile[h] : pick_tile[h];
+
+    // Pop first, then the new tile goes to the first free entry
+    always_comb begin
+      queue_next = queue[h];
+      valid_next = queue_valid[h];
+      if (accept[h]) begin
+        queue_next[0] = queue[h][1];
+        valid_next    = {1'b0, queue_valid[h][1]};
+      end
+      if (push) begin
+        if (valid_next[0]) begin
+          queue_next[1] = push_tile;
+          valid_next[1] = 1'b1;
+        end else begin
+          queue_next[0] = push_tile;
+          valid_next[0] = 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || clear) begin
+        queue_valid[h]  <= '0;
         recent_valid[h] <= '0;
         recent_ptr[h]   <= '0;
       end else begin
-        if (pick[h] && !pick_dup[h]) begin
-          slot_valid[h] <= 1'b1;
-        end else if (accept[h]) begin
-          slot_valid[h] <= 1'b0;
-        end
+        queue_valid[h] <= valid_next;
         if (accept[h]) begin
           recent_valid[h][recent_ptr[h]] <= 1'b1;
           recent_ptr[h]                  <= recent_ptr[h] + 1'b1;
@@ -261,38 +357,70 @@ module pa_scan_issue
     end
 
     always_ff @(posedge clk) begin
-      if (pick[h] && !pick_dup[h]) begin
-        slot[h] <= pick_tile[h];
-      end
+      queue[h] <= queue_next;
       if (accept[h]) begin
-        recent[h][recent_ptr[h]] <= slot[h];
+        recent[h][recent_ptr[h]] <= queue[h][0];
       end
     end
 
-    assign pref.tile_valid[h] = slot_valid[h] && live;
-    assign pref.tile_tx[h]    = slot[h].tx;
-    assign pref.tile_ty[h]    = slot[h].ty;
+    assign pref.tile_valid[h] = queue_valid[h][0] && live;
+    assign pref.tile_tx[h]    = queue[h][0].tx;
+    assign pref.tile_ty[h]    = queue[h][0].ty;
   end
 
   // ==========================================================================
   // Counters
   // ==========================================================================
-  // Line-filter drops arrive up to 64 at a time and are paced out through a
-  // backlog, because a counter takes at most 15 events a clock.
-  logic [  DupInW-1:0] dup_in;
+  // The line filter drops the overlap of the probe's box with the previous
+  // line's box, so its count is the area of that rectangle. Drops are
+  // registered before they are summed and then paced out through a backlog,
+  // because a counter takes at most 15 events a clock.
+  localparam int unsigned SpanW = $clog2(Cols + 1);
+  localparam int unsigned AreaW = $clog2(Cands + 1);
+
+  typedef logic signed [TILE_X_W+1:0] span_x_t;
+  typedef logic signed [TILE_Y_W+1:0] span_y_t;
+
+  logic [SpanW-1:0] overlap_cols;
+  logic [SpanW-1:0] overlap_rows;
+  logic [AreaW-1:0] line_dups;
+  logic [CACHE_HALVES-1:0] pick_dups;
+  logic [DupInW-1:0] dup_in;
   logic [BacklogW-1:0] backlog;
   logic [BacklogW-1:0] backlog_sum;
   logic [BacklogW-1:0] dup_out;
 
   always_comb begin
-    dup_in = '0;
-    if (s_load) begin
-      for (int n = 0; n < Cands; n++) begin
-        dup_in = dup_in + DupInW'(in_box[n] && in_prev[n]);
-      end
+    logic    [TILE_X_W-1:0] left;
+    logic    [TILE_X_W-1:0] right;
+    logic    [TILE_Y_W-1:0] top;
+    logic    [TILE_Y_W-1:0] bottom;
+    span_x_t                cols;
+    span_y_t                rows;
+    left         = (in_tx0 > in_ptx0) ? in_tx0 : in_ptx0;
+    right        = (in_tx1 < in_ptx1) ? in_tx1 : in_ptx1;
+    top          = (in_ty0 > in_pty0) ? in_ty0 : in_pty0;
+    bottom       = (in_ty1 < in_pty1) ? in_ty1 : in_pty1;
+    cols         = span_x_t'({2'b00, right}) - span_x_t'({2'b00, left}) + span_x_t'(1);
+    rows         = span_y_t'({2'b00, bottom}) - span_y_t'({2'b00, top}) + span_y_t'(1);
+    overlap_cols = (cols <= 0) ? '0 : SpanW'(cols);
+    overlap_rows = (rows <= 0) ? '0 : SpanW'(rows);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      line_dups <= '0;
+      pick_dups <= '0;
+    end else begin
+      line_dups <= (s_load && in_prev_valid) ? AreaW'(overlap_cols * overlap_rows) : '0;
+      pick_dups <= pick & pick_dup;
     end
+  end
+
+  always_comb begin
+    dup_in = line_dups;
     for (int h = 0; h < CACHE_HALVES; h++) begin
-      dup_in = dup_in + DupInW'(pick[h] && pick_dup[h]);
+      dup_in = dup_in + DupInW'(pick_dups[h]);
     end
     backlog_sum = backlog + BacklogW'(dup_in);
     dup_out = (backlog_sum > BacklogW'(IncMax)) ? BacklogW'(IncMax) : backlog_sum;

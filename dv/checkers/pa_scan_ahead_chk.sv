@@ -25,6 +25,8 @@ module pa_scan_ahead_chk
     input logic [CACHE_HALVES-1:0]               tile_ready,
     input logic [CACHE_HALVES-1:0][TILE_X_W-1:0] tile_tx,
     input logic [CACHE_HALVES-1:0][TILE_Y_W-1:0] tile_ty,
+    input logic [CACHE_HALVES-1:0]               tile_drop,
+    input logic [CACHE_HALVES-1:0][TILE_X_W-1:0] drop_tx,
     input logic                                  hdr_valid,
     input logic                                  hdr_ready,
     input logic [    TILE_X_W-1:0]               hdr_tx,
@@ -173,6 +175,18 @@ module pa_scan_ahead_chk
         end
       end
     end
+  end
+
+  // ==========================================================================
+  // Drop reports
+  // ==========================================================================
+  for (genvar h = 0; h < CACHE_HALVES; h++) begin : g_drop
+    a_drop_half :
+    assert property (@(posedge clk) disable iff (!rst_n) tile_drop[h] |-> drop_tx[h][0] == 1'(h))
+    else $error("pa_scan_ahead: drop of tile column %0d reported by half %0d", drop_tx[h], h);
+
+    c_drop :
+    cover property (@(posedge clk) disable iff (!rst_n) tile_drop[h] && run);
   end
 
   c_at_cap :

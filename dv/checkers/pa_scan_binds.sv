@@ -20,6 +20,8 @@ bind pa_eye pa_scan_ahead_chk u_pa_scan_ahead_chk (
     .tile_ready (pref.tile_ready),
     .tile_tx    (pref.tile_tx),
     .tile_ty    (pref.tile_ty),
+    .tile_drop  (pref.tile_drop),
+    .drop_tx    (pref.drop_tx),
     .hdr_valid  (pref.hdr_valid),
     .hdr_ready  (pref.hdr_ready),
     .hdr_tx     (pref.hdr_tx),

@@ -90,6 +90,7 @@ SCENARIOS = [
              commits=[(0, 29, 1, 150, 800), (0, 125, 2, 40, 800), (0, 221, 3, 111, 800),
                       (0, 317, 0, 170, 800)],
              seed=25),
+    scenario('drops', [ROLL_P10], lines=[320], drop=10, seed=26),
     scenario('wide', [warp(10.0, 0.8, shift=(0.0, 500.0))],
              src=(3072, 3072), hact=768, vact=3072, line_clocks=1075, blank=6, lines=[24],
              seed=17, **STEADY),
@@ -205,6 +206,8 @@ def write_case(case, directory):
         handle.write('cap %d %d %d\n' % case['cap'])
         handle.write('steady %d\n' % case['steady'])
         handle.write('demand %d\n' % case['demand'])
+        if case.get('drop'):
+            handle.write('drop %d\n' % case['drop'])
         handle.write('seed %d\n' % case['seed'])
         handle.write('need_lines %d\n' % line_count)
         for index, pose in enumerate(poses):

@@ -18,6 +18,7 @@ module tb_scan_ahead;
   localparam int unsigned MaxMessages = 30;
   localparam int unsigned RowClocks = 150;
   localparam int unsigned SectorWindow = 16;
+  localparam int unsigned DropClocks = 4;
   localparam real DisplayRate = 4.0 / 1.40;
   localparam int unsigned MaxSpanCols = 8;
   localparam int unsigned MaxSpanRows = 8;
@@ -120,6 +121,7 @@ module tb_scan_ahead;
   int          cap_max;
   int          steady;
   int          demand_pct;
+  int          drop_pct;
   int          case_seed;
   int          need_lines;
   int          num_poses;
@@ -422,6 +424,19 @@ module tb_scan_ahead;
   longint  lookups;
   longint  lookups_frame;
   longint  dups_frame;
+
+  // Directory drops: the first acceptance of a chosen tile is reported back
+  // as dropped, and only a later acceptance counts as its request
+  typedef struct {
+    longint due;
+    int     half;
+    int     tx;
+    int     ty;
+  } drop_t;
+
+  drop_t   drop_line        [$];
+  bit      dropped_once     [ ];
+  longint  drops;
   int      prev_hits;
   longint  headers;
   longint  headers_frame;
@@ -707,7 +722,17 @@ module tb_scan_ahead;
         end
       end
       if (pref_if.tile_valid[h] && pref_if.tile_ready[h] && tx < tiles_x && ty < tiles_y) begin
-        accept_tile(h, tx, ty);
+        int idx;
+        idx = ty * tiles_x + tx;
+        if (drop_pct > 0 && !dropped_once[idx] && $urandom_range(99) < drop_pct) begin
+          dropped_once[idx] = 1'b1;
+          drops++;
+          lookups++;
+          lookups_frame++;
+          drop_line.push_back('{due: cycle + DropClocks, half: h, tx: tx, ty: ty});
+        end else begin
+          accept_tile(h, tx, ty);
+        end
         hits++;
       end
       prev_valid[h] = pref_if.tile_valid[h];
@@ -958,6 +983,8 @@ module tb_scan_ahead;
     tile_first_d = new[tiles_x * tiles_y];
     tile_index = new[tiles_x * tiles_y];
     sector_time = new[((tiles_x + 7) / 8) * ((tiles_y + 3) / 4)];
+    dropped_once = new[tiles_x * tiles_y];
+    drop_line.delete();
     foreach (tile_time[i]) begin
       tile_time[i] = -1;
       tile_first_time[i] = -1;
@@ -1057,6 +1084,14 @@ module tb_scan_ahead;
     for (int h = 0; h < CACHE_HALVES; h++) begin
       pref_if.tile_ready[h] <= cap_left == 0 && stall_left == 0 && $urandom_range(99) < ready_pct;
     end
+    pref_if.tile_drop <= '0;
+    if (frame_if.abort || !rst_n) drop_line.delete();
+    if (drop_line.size() > 0 && drop_line[0].due <= cycle) begin
+      pref_if.tile_drop[drop_line[0].half] <= 1'b1;
+      pref_if.drop_tx[drop_line[0].half]    <= TILE_X_W'(drop_line[0].tx);
+      pref_if.drop_ty[drop_line[0].half]    <= TILE_Y_W'(drop_line[0].ty);
+      void'(drop_line.pop_front());
+    end
     pref_if.hdr_ready <= $urandom_range(99) < hdr_pct;
 
     // Demand quads
@@ -1134,6 +1169,8 @@ module tb_scan_ahead;
 
     case_name = name;
     demand_pct = 74;
+    drop_pct = 0;
+    drops = 0;
     case_errors = 0;
     messages = 0;
     frame_lines.delete();
@@ -1165,6 +1202,7 @@ module tb_scan_ahead;
         "cap": void'($sscanf(line, "cap %d %d %d", cap_per_10k, cap_min, cap_max));
         "steady": void'($sscanf(line, "steady %d", steady));
         "demand": void'($sscanf(line, "demand %d", demand_pct));
+        "drop": void'($sscanf(line, "drop %d", drop_pct));
         "seed": void'($sscanf(line, "seed %d", case_seed));
         "need_lines": void'($sscanf(line, "need_lines %d", need_lines));
         "pose": begin
@@ -1327,6 +1365,10 @@ module tb_scan_ahead;
              grown_sum
              ));
       end
+    end
+    if (drop_pct > 0) begin
+      $display("  frame %0d: %0d of %0d prefetch lookups reported dropped", frame_index, drops,
+               lookups_frame);
     end
     if (lead == 0 && lookups_frame + dups_frame + headers_frame != 0) begin
       fail("requests or duplicates counted with LEAD 0");
