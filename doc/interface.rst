@@ -749,7 +749,7 @@ the end of a 256-quad piece (section 10.1.3). Every visible quad is read
 exactly once per frame. Reading starts at the flush, in the vertical blanking,
 so the first rows are resident before the first active line.
 
-Each layer has a FIFO of 512 quads. A read is requested as soon as its layer's
+Each layer has a FIFO of 512 quads. A read is requested once its layer's
 FIFO has room for all of its beats and the layer is fewer than 16 pieces ahead
 of the compositor. When several layers can request, the one whose next read
 belongs to the lowest line goes first, and the lower layer on a tie. A piece
@@ -984,12 +984,20 @@ one completes. A quad that needs more lookups takes one clock per lookup.
 14.6 Replacement
 ----------------
 
-Every slot keeps the output line of its last touch. Demand lookups, prefetch
-hits and table write-backs touch a slot. The victim is the first invalid way,
-otherwise the eligible way with the oldest touch, the lowest way on a tie.
-When every eligible way was touched in the current or the previous line, the
-set holds more live tiles than ways, and the way allocated last in the set is
-taken if it is eligible, so the older residents stay. Prefetches are refused
+Every slot keeps the raster position (output line and quad column) of its
+last touch. Demand lookups and table write-backs touch a slot with the
+position of the quad being looked up. Prefetch allocations and prefetch hits
+touch it with the same column PREFETCH.LEAD lines further down (the line
+saturates at 4,095), because the prefetched tile is first needed about that
+many lines later, and it would otherwise age before demand reaches it. A
+touch is recent when it lies at or after the same column of the previous
+line, so a tile that demand has passed in the current line without using it
+is no longer recent. The victim is the first invalid way, otherwise the
+eligible way with the oldest touch, the lowest way on a tie. When every
+eligible way is recent, the set holds more live tiles than ways, and the way
+allocated last in the set is taken if it is eligible and not PREFETCHED, so
+the older residents stay. A prefetch miss is dropped when its victim would be
+a recent valid way, so that a prefetch never displaces a live tile. Prefetches are refused
 while 384 slots are PREFETCHED. Before the first demand lookup of a frame no
 slot is live yet, and the limit is then 768 slots, so that the prefetch in
 the blanking can cover the first lines of a frame at full size.
@@ -1073,12 +1081,22 @@ The tiles of a probe pass two duplicate filters before they are requested.
   dropped when line y - 1 was walked immediately before line y, with no
   restart or skip in between.
 * Recent filter. Each directory half keeps the last 32 tiles that it
-  accepted as prefetch lookups, and a tile among them is dropped.
+  accepted as prefetch lookups, and a tile among them, or among the up to
+  two requests of the half that wait to be offered, is dropped.
 
-Every dropped tile counts once in PF_DUPLICATES, and every prefetch lookup
-that the directory accepts (tile_valid and tile_ready high) counts once in
-PF_LOOKUPS. PF_LOOKUPS can count two in one clock, and PF_DUPLICATES up to
-15, with the rest counted in later clocks.
+A prefetch lookup that the directory takes and then ends without a hit, a
+merge or an allocation (section 14.6) is reported back on tile_drop of its
+half, with its tile. The generator keeps up to 8 reported tiles per half and
+offers each again once 64 clocks have passed since its report, ahead of the
+next new tile of that half and past both filters. A tile that is dropped
+again is reported and kept again, a report that finds 8 tiles waiting is
+lost, and the flush and an abort empty the list.
+
+Every tile dropped by a filter counts once in PF_DUPLICATES, and every
+prefetch lookup that the directory accepts (tile_valid and tile_ready high)
+counts once in PF_LOOKUPS, a tile offered again included. PF_LOOKUPS can
+count two in one clock, and PF_DUPLICATES up to 15, with the rest counted
+in later clocks.
 
 Before the first tile of a probe is offered, the generator sends the header
 cache every header sector of the probe's tiles that passed the line filter,
@@ -1087,8 +1105,8 @@ therefore preceded, in an earlier clock of the same frame, by a header
 prefetch that names a tile of its sector. The header port and both tile ports
 hold valid and the position stable until ready, except at an abort. Tile
 (tx, ty) is offered to half tx mod 2. Requests of one half follow the walk
-order, probe by probe, and the order within a probe and between the halves is
-free.
+order, probe by probe, except for tiles offered again after a drop, and the
+order within a probe and between the halves is free.
 
 14.8.3 Walk, lead and pose
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1160,7 +1178,8 @@ pose_commit       in     pulse in the clock after a POSE_COMMIT write
 mesh              both   scan port of the mesh row buffer
 mesh_release      in     lowest cell row still held by the coordinate generator
 demand            in     quad stream into the cache (valid, ready, line, qx)
-pref              out    tile prefetches per half and header prefetches
+pref              both   tile prefetches and drop reports per half, header
+                         prefetches
 cnt_pf_lookup     out    prefetch lookups accepted in the previous clock
 cnt_pf_duplicate  out    tiles dropped by the filters, registered and paced
                          at up to 15 a clock
@@ -1183,7 +1202,7 @@ CNT_CLEAR and an increment, same clock            the counter reads zero
 Demand and prefetch lookups, same tile            demand is allocated first, the prefetch
                                                   merges onto it
 Demand and prefetch lookups, same set             demand is allocated first, the prefetch
-                                                  replays in a later clock
+                                                  is held one clock in the read stage
 Fill write and sampler read on one bank           the fill writes, the sampler waits one clock
 Debug read of the store and sampler read          the debug read takes one clock, the sampler
                                                   waits one clock
@@ -1236,10 +1255,14 @@ texel outside the image counts for no tile. The stored size of a tile is 32
 bytes times the sector count in its header. Mesh, layer and debug reads are
 not counted.
 
-Under the conditions of section 16.2, with the lens mesh disabled, the
-amplification of every frame is at most 1.15. With a lens mesh whose channels
-part far enough that the live tiles exceed a cache half (section 17.7), tiles
-can be fetched again within a frame, and the amplification is not bounded.
+Under the conditions of section 16.2, with the lens mesh disabled and steady
+head motion (each slice's pose continues the motion of the slice before it),
+the amplification of every frame is at most 1.15. With a lens mesh whose
+channels part far enough that the live tiles exceed a cache half (section
+17.7), tiles can be fetched again within a frame, and the amplification is not
+bounded. Neither is it bounded in a frame where a pose step moves the source
+window back over rows that the frame has already read, because the tiles of
+those rows have been replaced by then and are read again.
 
 17. Tile Cache Protocol
 =======================
@@ -1277,7 +1300,7 @@ still refers to it.
 17.2 Lookup pipeline
 --------------------
 
-Each half takes one request per clock through three stages, which are listed
+Each half takes one request per clock through four stages, which are listed
 in the following table.
 
 ======== =====================================================================
@@ -1286,25 +1309,29 @@ Stage    Work
 Issue    recent-tile table probe for demand references, then one request is
          chosen: a replayed request first, then demand, then debug, then
          prefetch
-Read     the set of the request is read, its tag is matched against the ways
-         and a victim is chosen among the eligible ways
+Select   the set of the request is selected and registered together with
+         every write to that set in the same clock
+Read     the tag of the request is matched against the registered set and a
+         victim is chosen among the eligible ways
 Write    the request is compared with the result of the previous write stage,
          decided and written
 ======== =====================================================================
 
-The write of the previous clock is the only allocation or pin that the read
-stage could not see. That write takes place in the clock of the read, so the
-read stage leaves out of the victim choice the way that the write stage hits
-in the same set. The write stage keeps the result of the previous write (set,
-tag, way, allocation and ticket) and decides by the first case that applies
-in the following table.
+The registered set equals the directory at the start of the read stage. The
+write of the same clock is the only allocation or pin that the read stage
+cannot see, so the read stage leaves out of the victim choice the way that
+the write stage hits in the same set. When the write stage allocates in the
+set of the request in the read stage, for another tile, that request stays
+in the read stage for one more clock, in which its registered set takes the
+allocation and the write stage is idle. The write stage keeps the result of
+the previous write (set, tag, way, allocation and ticket) and decides by the
+first case that applies in the following table.
 
 ================================================== ===========================
 Case                                               Outcome
 ================================================== ===========================
 Same tile as the previous allocation               merge onto its slot and
                                                    ticket
-Same set as the previous allocation                replay, also for a hit
 Tile present in the set as read                    hit, with the slot's
                                                    ticket if pending
 Miss, eligible way, fill queue has room            allocate the victim, next
@@ -1312,6 +1339,7 @@ Miss, eligible way, fill queue has room            allocate the victim, next
 Demand miss, no eligible way or no room            replay and stall
                                                    write-back
 Prefetch miss, no eligible way, no room or at cap  dropped
+Prefetch miss, victim recent (section 14.6)        dropped
 ================================================== ===========================
 
 Each half queues its allocations in a fill queue of 4 entries. A half takes
@@ -1319,16 +1347,16 @@ a prefetch lookup only while that queue has room for it and for every request
 queued ahead of it in the half, and while the PREFETCHED slots are below the
 limit of section 14.6 (768 until the first demand lookup of the frame, 384
 after it). A prefetch miss therefore never finds the fill queue full, and
-it is dropped only when the set has no eligible way or when prefetch
-allocations ahead of it reached the limit.
+it is dropped only when the set has no eligible way that is not recent or
+when prefetch allocations ahead of it reached the limit.
 
-A replayed request reads its set again in the next clock, and every request
-behind it in the half is read again after it, so requests leave the write
-stage in order. A merge applies to demand and prefetch alike. A demand
+A replayed request is selected again in the next clock, and every request
+behind it in the half is selected again after it, so requests leave the
+write stage in order. A merge applies to demand and prefetch alike. A demand
 request that merges onto a prefetch allocation pins the slot and clears
-PREFETCHED, and a prefetch that merges onto any allocation is complete.
-Merging is a shortcut, because the replay rule alone keeps the protocol
-correct.
+PREFETCHED, and a prefetch that merges onto any allocation is complete. A
+request for the tile of the previous allocation is not held, because its
+registered set does not yet hold that allocation and the merge resolves it.
 
 An allocation writes the whole entry. A demand hit or merge writes only the
 pin, PIN_VALID, HELD and PREFETCHED fields. A demand request sets the pin to
@@ -1488,17 +1516,17 @@ The slot protocol was checked with two Murphi models, which ``make model``
 builds and runs. A message-level model covers lookup, prefetch, the fill
 path with header and data errors and responses in any order, the fill ring,
 ticket wrap, retire, eviction, flush and abort. A clock-level model covers
-one half's lookup pipeline with its table, replay, merge, pin and HELD
-writes and write-backs. Both check ownership, data, fill order and progress,
-and both end with no error. Their sizes and results are given in the
-following table.
+one half's lookup pipeline with its table, the hold in the read stage,
+replay, merge, pin and HELD writes and write-backs. Both check ownership,
+data, fill order and progress, and both end with no error. Their sizes and
+results are given in the following table.
 
 =============== ============================================== ========= ========
 Model           Size                                           States    Run time
 =============== ============================================== ========= ========
 Message level   1 set x 2 ways, 3 tags, 3 records, ring of 2,  649,118   28 s
                 tickets modulo 3
-Lookup pipeline 1 set x 2 ways, 3 tags, 3 quads, table of 2,   4,247,263 183 s
+Lookup pipeline 1 set x 2 ways, 3 tags, 2 quads, table of 2,   3,724,963 673 s
                 ring of 2
 =============== ============================================== ========= ========
 
@@ -1510,7 +1538,11 @@ bound of section 17.3. The pipeline model chooses the victim in the write
 stage from the set as read, leaving out the way of the previous hit. The RTL
 makes the same choice one clock earlier in the read stage, leaving out the
 way that the concurrent write stage hits, which is the same way, so the model
-still describes the pipeline. The set index does not enter the models,
+still describes the pipeline. The model's read stage reads the directory
+itself, where the RTL reads its registered set, which the bound checker
+asserts equal to the directory in every clock. The pipeline model keeps 2
+queued quads, because with 3 it passed 7.4 million states without error in
+27 minutes and did not finish. The set index does not enter the models,
 because they keep one set.
 
 Each trace that the models found while these rules were settled is kept as a
@@ -1521,7 +1553,7 @@ table.
 Case                               Rule
 ================================== ===========================================
 stale_directory_read               compare with the previous write stage
-hit_on_replaced_way                replay a hit after an allocation in the set
+hit_on_replaced_way                hold a request behind an allocation in its set
 younger_quad_takes_last_way        progress bound on the lookup run
 table_writeback_pin_regression     table entry taken at issue
 stale_ticket_after_wrap            ready test by in-flight window
