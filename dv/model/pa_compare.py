@@ -222,6 +222,20 @@ def read_frame(path, case):
     return np.stack([pixels & 0x3FF, (pixels >> 10) & 0x3FF, (pixels >> 20) & 0x3FF], axis=-1)
 
 
+def count_quads(path):
+    with open(path, 'rb') as handle:
+        return sum(1 for line in handle if line.strip())
+
+
+class MeshSource:
+    """Mesh of a frame without the decoded eye buffer, for the footprint."""
+
+    def __init__(self, memory, settings, error_ranges=()):
+        self.mesh = None
+        if settings.mesh_enable:
+            self.mesh = pa_ref.read_mesh(memory, settings.mesh_base, error_ranges)
+
+
 # ------------------------------------------------------------------------------
 # Checks
 # ------------------------------------------------------------------------------
@@ -432,6 +446,9 @@ class Comparer:
         if check == 'aborted':
             self.report(eye, frame, check, None, 'stream timing only, checked by the testbench')
             return
+        if check == 'stream':
+            self.run_stream(eye, frame, tables)
+            return
         if check not in ('exact', 'underflow', 'accuracy'):
             self.report(eye, frame, check, False, 'unknown check')
             return
@@ -469,15 +486,47 @@ class Comparer:
             detail += ' (shadow set %d of %d allowed)' % (len(outcomes), len(candidates))
         self.report(eye, frame, check, passed, detail)
         self.figures.setdefault(eye, []).append('f%d %s' % (frame, 'ok' if passed else 'FAIL'))
+        if check == 'accuracy':
+            self.figures[eye].append(detail.split(' (')[0])
         if check != 'underflow' and self.with_traffic:
             self.traffic(eye, frame, registers, poses, footprint, tables)
+
+    def run_stream(self, eye, frame, tables):
+        # Whole frame without underflow, pixels left uncompared
+        case = self.case
+        path = os.path.join(self.dump_directory, 'eye%d_frame%d.hex' % (eye, frame))
+        if not os.path.exists(path):
+            self.report(eye, frame, 'stream', False, 'missing dump %s' % path)
+            return
+        try:
+            quads = count_quads(path)
+            poses = self.slice_poses(eye, frame, tables['slices'])
+        except CompareError as error:
+            self.report(eye, frame, 'stream', False, str(error))
+            return
+        expected = case.lines * case.display[0]
+        underflows = tables['counters'].get((frame, 'UNDERFLOWS'))
+        passed = quads == expected and underflows == 0
+        self.report(eye, frame, 'stream', passed,
+                    '%d of %d quads, UNDERFLOWS %s, pixels not compared' % (
+                        quads, expected, 'not read back' if underflows is None else underflows))
+        self.figures.setdefault(eye, []).append('f%d %s' % (frame, 'ok' if passed else 'FAIL'))
+        registers = case.register_candidates(eye, frame)[0]
+        if self.with_traffic:
+            self.traffic(eye, frame, registers, poses, None, tables)
 
     def traffic(self, eye, frame, registers, poses, footprint, tables):
         case = self.case
         settings = pa_ref.EyeSettings(registers)
-        source = self.source(eye, settings, case.error_ranges(eye, frame))
+        errors = case.error_ranges(eye, frame)
+        if footprint is None:
+            source = MeshSource(self.memory(eye), settings, errors)
+        else:
+            source = self.source(eye, settings, errors)
         first_use = tile_first_use(source, settings, poses, case.output_width, case.lines)
-        if not np.array_equal(first_use >= 0, footprint):
+        if footprint is None:
+            footprint = first_use >= 0
+        elif not np.array_equal(first_use >= 0, footprint):
             self.report(eye, frame, 'footprint', False,
                         'first-use map and model footprint disagree on %d tiles' % int(
                             np.count_nonzero((first_use >= 0) != footprint)))
@@ -593,7 +642,7 @@ def write_expected(comparer, directory):
     case = comparer.case
     os.makedirs(directory, exist_ok=True)
     for eye, frame, check in case.expects:
-        if check == 'aborted':
+        if check in ('aborted', 'stream'):
             continue
         poses = []
         for slice_index in range(case.slices):

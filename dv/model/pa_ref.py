@@ -95,25 +95,39 @@ class Memory:
             word_address = (address + offset) // WORD_BYTES
             start = (address + offset) % WORD_BYTES
             count = min(WORD_BYTES - start, len(data) - offset)
-            word = self.words.get(word_address)
-            if word is None:
-                word = np.zeros(WORD_BYTES, dtype=np.uint8)
-                self.words[word_address] = word
-            word[start:start + count] = data[offset:offset + count]
+            if start == 0 and count == WORD_BYTES:
+                break
+            self.write_word(word_address, start, data[offset:offset + count])
             offset += count
 
+        # Whole words in one step
+        whole = (len(data) - offset) // WORD_BYTES
+        if whole:
+            first = (address + offset) // WORD_BYTES
+            block = data[offset:offset + whole * WORD_BYTES].reshape(whole, WORD_BYTES).copy()
+            self.words.update(zip(range(first, first + whole), block))
+            offset += whole * WORD_BYTES
+
+        if offset < len(data):
+            self.write_word((address + offset) // WORD_BYTES, 0, data[offset:])
+
+    def write_word(self, word_address, start, data):
+        word = self.words.get(word_address)
+        if word is None:
+            word = np.zeros(WORD_BYTES, dtype=np.uint8)
+            self.words[word_address] = word
+        word[start:start + len(data)] = data
+
     def read(self, address, length):
-        out = np.zeros(length, dtype=np.uint8)
-        offset = 0
-        while offset < length:
-            word_address = (address + offset) // WORD_BYTES
-            start = (address + offset) % WORD_BYTES
-            count = min(WORD_BYTES - start, length - offset)
-            word = self.words.get(word_address)
-            if word is not None:
-                out[offset:offset + count] = word[start:start + count]
-            offset += count
-        return out
+        if length <= 0:
+            return np.zeros(0, dtype=np.uint8)
+        first = address // WORD_BYTES
+        last = (address + length - 1) // WORD_BYTES
+        zero = np.zeros(WORD_BYTES, dtype=np.uint8)
+        words = np.concatenate([self.words.get(word_address, zero)
+                                for word_address in range(first, last + 1)])
+        start = address - first * WORD_BYTES
+        return words[start:start + length].copy()
 
     def write_hex(self, path):
         with open(path, 'w') as handle:
@@ -129,18 +143,31 @@ class Memory:
         memory = cls()
         word_address = 0
         with open(path) as handle:
-            for line in handle:
-                line = line.split('//')[0].strip()
-                if not line:
-                    continue
-                if line.startswith('@'):
-                    word_address = int(line[1:], 16)
-                    continue
-                if len(line) != 2 * WORD_BYTES:
-                    raise ValueError('%s: bad word line %r' % (path, line[:20]))
-                memory.words[word_address] = np.frombuffer(
-                    bytes.fromhex(line)[::-1], dtype=np.uint8).copy()
-                word_address += 1
+            lines = [line.split('//')[0].strip() for line in handle]
+        segment = []
+
+        def flush(first, segment):
+            if not segment:
+                return
+            bad = next((line for line in segment if len(line) != 2 * WORD_BYTES), None)
+            if bad is not None:
+                raise ValueError('%s: bad word line %r' % (path, bad[:20]))
+            block = np.frombuffer(bytes.fromhex(''.join(segment)), dtype=np.uint8)
+            block = block.reshape(len(segment), WORD_BYTES)[:, ::-1].copy()
+            memory.words.update(zip(range(first, first + len(segment)), block))
+
+        first = 0
+        for line in lines:
+            if not line:
+                continue
+            if line.startswith('@'):
+                flush(first, segment)
+                word_address = first + len(segment)
+                segment = []
+                first = word_address = int(line[1:], 16)
+                continue
+            segment.append(line)
+        flush(first, segment)
         return memory
 
 
@@ -170,6 +197,20 @@ def residual_parameters(values):
     base = int(ordered[(widest + 1) % len(ordered)])
     largest_residual = 1024 - int(gaps[widest])
     return base, int(largest_residual).bit_length()
+
+
+def residual_parameters_all(values):
+    """residual_parameters over the last axis of an array of channel values."""
+    ordered = np.sort(np.asarray(values, dtype=np.int64), axis=-1)
+    gaps = np.empty(ordered.shape, dtype=np.int64)
+    gaps[..., :-1] = np.diff(ordered, axis=-1)
+    gaps[..., -1] = ordered[..., 0] + 1024 - ordered[..., -1]
+    last = ordered.shape[-1] - 1
+    widest = np.where(gaps[..., -1] == gaps.max(axis=-1), last, np.argmax(gaps, axis=-1))
+    base = np.take_along_axis(ordered, ((widest + 1) % ordered.shape[-1])[..., None], -1)[..., 0]
+    largest_residual = 1024 - np.take_along_axis(gaps, widest[..., None], -1)[..., 0]
+    width = sum((largest_residual >= (1 << bit)).astype(np.int64) for bit in range(11))
+    return base, width
 
 
 def residual_bits_needed(widths):
@@ -210,11 +251,12 @@ ENCODINGS = ('auto', 'raw', 'const', 'residual', 'residual_w10', 'residual_pad',
 ERROR_ENCODINGS = ('mode3', 'rsvd_bits', 'const_n2', 'raw_n7', 'residual_short', 'width11')
 
 
-def encode_tile(rgb, encoding='auto', rng=None):
+def encode_tile(rgb, encoding='auto', rng=None, parameters=None):
     """Returns (header, slot bytes) for a tile of 64 x 3 channel values.
 
     Sectors beyond the stored count, ignored bytes and alpha bits are random,
-    so a decoder that uses any of them shows up as a mismatch.
+    so a decoder that uses any of them shows up as a mismatch. parameters
+    optionally gives the bases and widths of the three channels.
     """
     rng = rng if rng is not None else np.random.default_rng(0)
     rgb = np.asarray(rgb, dtype=np.int64).reshape(TILE_PIXELS, 3)
@@ -222,9 +264,10 @@ def encode_tile(rgb, encoding='auto', rng=None):
     alpha = rng.integers(0, 4, TILE_PIXELS)
 
     uniform = bool(np.all(rgb == rgb[0]))
-    parameters = [residual_parameters(rgb[:, channel]) for channel in range(3)]
-    bases = [base for base, _ in parameters]
-    widths = [width for _, width in parameters]
+    if parameters is None:
+        parameters = [residual_parameters(rgb[:, channel]) for channel in range(3)]
+    bases = [int(base) for base, _ in parameters]
+    widths = [int(width) for _, width in parameters]
     needed = -(-residual_bits_needed(widths) // (SECTOR_BYTES * 8))
 
     if encoding == 'auto':
@@ -377,18 +420,59 @@ def encode_eye_buffer(image, encodings=None, default='auto', seed=0):
 
     headers = np.zeros((tile_rows, tiles_per_row), dtype=np.uint8)
     slots = np.zeros((tile_rows * tiles_per_row, SLOT_BYTES), dtype=np.uint8)
+    raw_index = []
+    raw_alpha = []
+    constant_index = []
+    constant_slots = []
+    constant_alpha = []
+
+    # Channel parameters of every tile at once
+    bases, widths = residual_parameters_all(tiles.transpose(0, 1, 3, 2))
+    uniform = np.all(tiles == tiles[:, :, :1, :], axis=(2, 3))
+    needed = -(-(RESIDUAL_FIELD_BITS + TILE_PIXELS * widths.sum(axis=-1)) // (SECTOR_BYTES * 8))
+
     for tile_y in range(tile_rows):
         for tile_x in range(tiles_per_row):
             encoding = encodings.get((tile_x, tile_y), default)
-            header, slot = encode_tile(tiles[tile_y, tile_x], encoding, rng)
+            if encoding == 'auto' and not uniform[tile_y, tile_x] and needed[tile_y, tile_x] >= 8:
+                encoding = 'raw'
+            if encoding == 'raw':
+                # Raw and constant tiles are packed together below. Their
+                # draws are those of encode_tile, so the image does not depend
+                # on the path.
+                rng.integers(0, 256, SLOT_BYTES, dtype=np.uint8)
+                raw_alpha.append(rng.integers(0, 4, TILE_PIXELS))
+                raw_index.append(tile_y * tiles_per_row + tile_x)
+                headers[tile_y, tile_x] = header_byte(MODE_RAW, 8)
+                continue
+            if encoding == 'const' or (encoding == 'auto' and uniform[tile_y, tile_x]):
+                constant_slots.append(rng.integers(0, 256, SLOT_BYTES, dtype=np.uint8))
+                constant_alpha.append(rng.integers(0, 4, TILE_PIXELS)[0])
+                constant_index.append(tile_y * tiles_per_row + tile_x)
+                headers[tile_y, tile_x] = header_byte(MODE_CONSTANT, 1)
+                continue
+            parameters = list(zip(bases[tile_y, tile_x], widths[tile_y, tile_x]))
+            header, slot = encode_tile(tiles[tile_y, tile_x], encoding, rng, parameters)
             headers[tile_y, tile_x] = header
             slots[tile_y * tiles_per_row + tile_x] = slot
 
+    if raw_index:
+        index = np.asarray(raw_index, dtype=np.int64)
+        rgb = tiles.reshape(-1, TILE_PIXELS, 3)[index]
+        words = rgb_to_word(rgb, np.asarray(raw_alpha)).astype('<u4')
+        slots[index] = words.view(np.uint8).reshape(len(index), SLOT_BYTES)
+
+    if constant_index:
+        index = np.asarray(constant_index, dtype=np.int64)
+        rgb = tiles.reshape(-1, TILE_PIXELS, 3)[index, 0]
+        words = rgb_to_word(rgb, np.asarray(constant_alpha)).astype('<u4')
+        slots[index] = np.stack(constant_slots)
+        slots[index, 0:4] = words.view(np.uint8).reshape(len(index), 4)
+
     header_area = np.full(header_area_bytes(width, height), 0xC0, dtype=np.uint8)
-    for tile_y in range(tile_rows):
-        for tile_x in range(tiles_per_row):
-            sector, byte = header_location(tile_x, tile_y, tiles_per_row)
-            header_area[sector * SECTOR_BYTES + byte] = headers[tile_y, tile_x]
+    tile_y, tile_x = np.mgrid[0:tile_rows, 0:tiles_per_row]
+    sector, byte = header_location(tile_x, tile_y, tiles_per_row)
+    header_area[sector * SECTOR_BYTES + byte] = headers
     return header_area, slots, headers
 
 
@@ -418,33 +502,51 @@ def decode_tile_header_only(header):
         raise TileError('raw tile length')
 
 
+def ranges_overlap(ranges, low, high):
+    """range_overlaps over arrays of [low, high) intervals."""
+    hit = np.zeros(np.shape(low), dtype=bool)
+    for range_low, range_high in ranges:
+        hit |= (low < range_high) & (range_low < high)
+    return hit
+
+
 def decode_eye_buffer(memory, eb_base, hdr_base, width, height, error_ranges=()):
     """Reads every tile as the engine would and returns texels and error mask."""
     tiles_per_row = width // 8
     tile_rows = height // 8
     area = memory.read(hdr_base, header_area_bytes(width, height))
     slot_area = memory.read(eb_base, tiles_per_row * tile_rows * SLOT_BYTES)
-    slot_area = slot_area.reshape(tile_rows * tiles_per_row, SLOT_BYTES)
+    slot_area = slot_area.reshape(tile_rows, tiles_per_row, SLOT_BYTES)
     tiles = np.zeros((tile_rows, tiles_per_row, TILE_PIXELS, 3), dtype=np.int64)
-    errors = np.zeros((tile_rows, tiles_per_row), dtype=bool)
-    for tile_y in range(tile_rows):
-        for tile_x in range(tiles_per_row):
-            sector, byte = header_location(tile_x, tile_y, tiles_per_row)
-            sector_address = hdr_base + sector * SECTOR_BYTES
-            if range_overlaps(error_ranges, sector_address, sector_address + SECTOR_BYTES):
-                errors[tile_y, tile_x] = True
-                continue
-            header = int(area[sector * SECTOR_BYTES + byte])
-            slot_address = eb_base + SLOT_BYTES * (tile_y * tiles_per_row + tile_x)
-            try:
-                decode_tile_header_only(header)
-                if range_overlaps(error_ranges, slot_address,
-                                  slot_address + SECTOR_BYTES * tile_sectors(header)):
-                    raise TileError('read error')
-                tiles[tile_y, tile_x] = decode_tile(
-                    header, slot_area[tile_y * tiles_per_row + tile_x])
-            except TileError:
-                errors[tile_y, tile_x] = True
+
+    # Header checks
+    tile_y, tile_x = np.mgrid[0:tile_rows, 0:tiles_per_row]
+    sector, byte = header_location(tile_x, tile_y, tiles_per_row)
+    headers = area[sector * SECTOR_BYTES + byte].astype(np.int64)
+    sector_address = hdr_base + sector * SECTOR_BYTES
+    mode = (headers >> 6) & 3
+    sectors = (headers & 7) + 1
+    slot_address = eb_base + SLOT_BYTES * (tile_y * tiles_per_row + tile_x)
+    errors = ranges_overlap(error_ranges, sector_address, sector_address + SECTOR_BYTES)
+    errors |= (mode == MODE_RESERVED) | (((headers >> 3) & 7) != 0)
+    errors |= (mode == MODE_CONSTANT) & (sectors != 1)
+    errors |= (mode == MODE_RAW) & (sectors != 8)
+    errors |= ranges_overlap(error_ranges, slot_address, slot_address + SECTOR_BYTES * sectors)
+
+    # Raw and constant tiles
+    raw = ~errors & (mode == MODE_RAW)
+    words = slot_area[raw].reshape(-1, TILE_PIXELS, 4).copy().view('<u4')[..., 0]
+    tiles[raw] = word_to_rgb(words)
+    constant = ~errors & (mode == MODE_CONSTANT)
+    words = slot_area[constant][:, 0:4].copy().view('<u4')[:, 0]
+    tiles[constant] = word_to_rgb(words)[:, None, :]
+
+    # Residual tiles one at a time
+    for row, column in zip(*np.nonzero(~errors & (mode == MODE_RESIDUAL))):
+        try:
+            tiles[row, column] = decode_tile(int(headers[row, column]), slot_area[row, column])
+        except TileError:
+            errors[row, column] = True
     return join_tiles(tiles), errors
 
 

@@ -4,6 +4,7 @@
 # ==============================================================================
 
 import os
+import shutil
 import subprocess
 import sys
 import tempfile
@@ -874,6 +875,33 @@ def compare_tool():
         code, text = run_compare(case_directory, dumps)
         check(code != 0 and 'missing dump' in text, 'missing dump not caught:\n' + text)
         caught += 1
+
+        # Stream check: whole frame and no underflow, pixels not compared
+        stream_case = os.path.join(directory, 'stream_case')
+        shutil.copytree(case_directory, stream_case)
+        case_text = os.path.join(stream_case, 'case.txt')
+        with open(case_text) as handle:
+            text = handle.read()
+        with open(case_text, 'w') as handle:
+            handle.write(text.replace('expect 1 1 exact', 'expect 1 1 stream'))
+        for name, counter, cut in (('stream', 0, False), ('stream_underflow', 1, False),
+                                   ('stream_short', 0, True)):
+            dumps = os.path.join(directory, name)
+            os.makedirs(dumps)
+            write_dumps(comparer, dumps, slices, underflow)
+            path = os.path.join(dumps, 'eye1_frame1.hex')
+            with open(path) as handle:
+                lines = handle.readlines()
+            with open(path, 'w') as handle:
+                handle.writelines(lines[:-1] if cut else [line[::-1] for line in lines])
+            with open(os.path.join(dumps, 'eye1_counters.txt'), 'w') as handle:
+                handle.write('1 UNDERFLOWS %d\n' % counter)
+            code, text = run_compare(stream_case, dumps)
+            if name == 'stream':
+                check(code == 0 and 'stream     PASS' in text, 'stream frame must pass:\n' + text)
+            else:
+                check(code != 0 and 'stream     FAIL' in text, '%s not caught:\n%s' % (name, text))
+                caught += 1
     return '%d injected faults caught' % caught
 
 

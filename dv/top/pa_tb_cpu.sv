@@ -725,7 +725,7 @@ module pa_tb_cpu
     if (!cfg.expect_kind.exists(frame)) return;
     kind = cfg.expect_kind[frame];
     case (kind)
-      "exact", "accuracy": begin
+      "exact", "accuracy", "stream": begin
         if (state != 2)
           tb_error($sformatf("%s expected %s but was not streamed whole", name, kind));
         if (underflows != 0 || irqs != 0)
@@ -1508,7 +1508,7 @@ module pa_tb_cpu
       if (f > frame || frame_start_ps[f] <= clear_ps[eye]) continue;
       outcome.frames_started++;
       kind = tb_case.eye[eye].expect_kind.exists(f) ? tb_case.eye[eye].expect_kind[f] : "none";
-      if (kind == "exact" || kind == "accuracy") begin
+      if (kind == "exact" || kind == "accuracy" || kind == "stream") begin
         outcome.quads_low  += frame_quads;
         outcome.quads_high += frame_quads;
       end else if (kind == "underflow") begin

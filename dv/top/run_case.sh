@@ -5,7 +5,12 @@
 
 set -u
 
-case_name=${1:?usage: run_case.sh CASE}
+case_name=${1:?usage: run_case.sh CASE or run_case.sh --build}
+model_only=0
+if [ "$case_name" = --build ]; then
+  model_only=1
+  case_name=model
+fi
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root" || exit 1
 
@@ -27,19 +32,31 @@ fail() {
 for tool in verilator flock timeout "$python"; do
   command -v "$tool" > /dev/null || fail "missing tool $tool"
 done
-[ -f "$case_file" ] || fail "missing $case_file"
 [ -f "$file_list" ] || fail "missing $file_list"
 
 # ----------------------------------------------------------------------------
 # Case directory
 # ----------------------------------------------------------------------------
 
-mkdir -p "$build" "$out_dir"
-rm -f "$out_dir"/eye*_frame*.hex "$out_dir"/eye*.txt
-"$python" dv/model/pa_case.py "$case_file" "$case_dir" > "$out_dir/case.log" 2>&1 ||
-  fail "case build, see $out_dir/case.log"
-seed=$(awk '$1 == "seed" { print $2 }' "$case_file")
-seed=${seed:-1}
+mkdir -p "$build"
+if [ "$model_only" = 0 ]; then
+  [ -f "$case_file" ] || fail "missing $case_file"
+  mkdir -p "$out_dir"
+  rm -f "$out_dir"/eye*_frame*.hex "$out_dir"/eye*.txt
+  # PA_TOP_CASE_READY=1 keeps a case directory built after the description and
+  # the model, because a full-size case takes many minutes to build.
+  if [ "${PA_TOP_CASE_READY:-0}" = 1 ]; then
+    for input in "$case_file" dv/model/pa_case.py dv/model/pa_ref.py dv/model/pa_content.py; do
+      [ "$case_dir/case.txt" -nt "$input" ] || fail "case directory $case_dir older than $input"
+    done
+    echo "case: kept $case_dir" > "$out_dir/case.log"
+  else
+    "$python" dv/model/pa_case.py "$case_file" "$case_dir" > "$out_dir/case.log" 2>&1 ||
+      fail "case build, see $out_dir/case.log"
+  fi
+  seed=$(awk '$1 == "seed" { print $2 }' "$case_file")
+  seed=${seed:-1}
+fi
 
 # ----------------------------------------------------------------------------
 # Simulation model, shared by every case
@@ -74,12 +91,19 @@ else
 ) 9> "$build/build.lock" || fail "build, see $build/build.log"
 fi
 
+if [ "$model_only" = 1 ]; then
+  echo "top-model: built in $obj"
+  exit 0
+fi
+
 # ----------------------------------------------------------------------------
 # Run and compare
 # ----------------------------------------------------------------------------
 
+# The simulator stays in the caller's process group, so that a runner that
+# times the whole case out stops the simulator too.
 sim_start=$(date +%s)
-timeout "$sim_timeout" "$obj/tb_top" \
+timeout --foreground "$sim_timeout" "$obj/tb_top" \
   +case_dir="$case_dir" +out_dir="$out_dir" +seed="$seed" \
   +verilator+seed+"$seed" +verilator+rand+reset+2 > "$out_dir/sim.log" 2>&1
 sim_status=$?
@@ -96,7 +120,11 @@ grep "ERROR\|TB PASS\|TB FAIL" "$out_dir/sim.log" | head -20
 cat "$out_dir/compare.log"
 
 figures=$(sed -n 's/^figures: //p' "$out_dir/compare.log")
-echo "top-$case_name: ${figures:-no figures}; simulation $sim_seconds s, compare $compare_seconds s"
+simulated=$(sed -n 's/^- Verilator: \$finish at \([^;]*\);.*/\1/p' "$out_dir/sim.log")
+tree=$(git rev-parse --short HEAD 2> /dev/null || echo unknown)
+[ -n "$(git status --porcelain rtl 2> /dev/null)" ] && tree="$tree with local rtl changes"
+echo "top-$case_name: ${figures:-no figures}; tree $tree; simulated ${simulated:-unknown};" \
+  "simulation $sim_seconds s, compare $compare_seconds s"
 
 if [ "$sim_status" -ne 0 ] || [ "$compare_status" -ne 0 ]; then
   fail "simulation $sim_status, compare $compare_status, logs in $out_dir"
