@@ -47,8 +47,12 @@ if [ ${#ids[@]} -eq 0 ]; then
   exit 1
 fi
 
+# The command of a test as make test runs it, without the runner's after=
+# field and without the prebuilt top model, which a copy does not have.
 test_command() {
-  awk -v name="$1" '$1 == name { sub(/^[^ \t]+[ \t]+/, ""); print; exit }' dv/tests.list
+  awk -v name="$1" '$1 == name {
+      sub(/^[^ \t]+[ \t]+/, ""); sub(/^after=[^ \t]+[ \t]+/, ""); sub(/PA_TOP_PREBUILT=1[ \t]+/, "")
+      print; exit }' dv/tests.list
 }
 
 copy_tree() {
@@ -76,55 +80,42 @@ expand_list() {
 # ============================================================================
 # Build check
 # ============================================================================
-# One Verilator front-end pass over the build that the catching test uses
-# tells whether the mutant builds. A unit test uses its own testbench file
-# list, any other test the first shipped build that lists the file.
-# Returns 1 when the front end reports an error, 2 when no such build lists
-# the mutated file and 3 when Verilator failed without an error message.
-# The list searches read to the end, because an early exit of grep would
-# fail the pipeline under pipefail.
-front_end_check() {
+# The mutated file must be in the build of the catching test: the unit
+# testbench file list for a unit test, the top-level list for any other.
+# Whether the mutant builds is read from the test's own build, where a
+# Verilator error means no-build. The list searches read to the end,
+# because an early exit of grep would fail the pipeline under pipefail.
+in_test_build() {
   local dir=$1
   local file=$2
   local command=$3
-  local log=$4
   (
     cd "$dir"
-    list=""
-    flags=()
     if [[ "$command" =~ ^make\ -s\ unit\ NAME=([A-Za-z0-9_]+)$ ]]; then
-      name=${BASH_REMATCH[1]}
-      list=dv/unit/$name/tb.f
-      top=tb_$name
-      if [ -f "dv/unit/$name/top.txt" ]; then
-        top=$(tr -d ' \n' < "dv/unit/$name/top.txt")
-      fi
-      flags+=(--timing)
-      [ -f "$list" ] && expand_list "$list" | grep -xF "$file" > /dev/null || exit 2
+      list=dv/unit/${BASH_REMATCH[1]}/tb.f
     else
-      for entry in $(make -s print-builds); do
-        IFS=: read -r candidate top params <<< "$entry"
-        if [ -f "$candidate" ] && expand_list "$candidate" | grep -xF "$file" > /dev/null; then
-          list=$candidate
-          for p in ${params//+/ }; do flags+=("-G$p"); done
-          break
-        fi
-      done
-      [ -n "$list" ] || exit 2
+      list=dv/top/top.f
     fi
-    if ! verilator --lint-only -Wno-fatal -Wno-lint -Wno-style "${flags[@]}" \
-      -f "$list" --top-module "$top" > "$log" 2>&1; then
-      grep -q "%Error" "$log" && exit 1
-      exit 3
-    fi
+    [ -f "$list" ] && expand_list "$list" | grep -xF "$file" > /dev/null
   )
 }
 
 # ============================================================================
 # Runs
 # ============================================================================
-# The baseline runs in this tree, so it reuses the models that make test
-# has built and repeats only the simulation.
+# A pass of the test in the last make test of this tree stands as the
+# baseline when no source has changed since. Otherwise the baseline runs
+# here, reusing the models that make test has built.
+passed_since_change() {
+  local status_file=build/test/$1/status
+  local status rest
+  [ -f "$status_file" ] || return 1
+  read -r status rest < "$status_file"
+  [ "$status" = 0 ] || return 1
+  [ -z "$(find rtl dv scripts Makefile -type f -newer "$status_file" \
+    -not -path '*/__pycache__/*' -print -quit 2> /dev/null)" ]
+}
+
 run_baseline() {
   local test=$1
   local base=$out/base-$test
@@ -135,12 +126,32 @@ run_baseline() {
     echo "no-test" > "$base.result"
     return
   fi
+  if passed_since_change "$test"; then
+    echo "pass" > "$base.result"
+    echo "passed in make test, no source changed since" > "$base.log"
+    return
+  fi
+  if [[ "$command" == *run_case.sh* ]]; then
+    command="dv/top/run_case.sh --build && $command"
+  fi
   timeout "$timeout_seconds" bash -c "$command" > "$base.log" 2>&1 < /dev/null || status=$?
   case "$status" in
     0) echo "pass" > "$base.result" ;;
     124) echo "timed out after $timeout_seconds s" > "$base.result" ;;
     *) echo "fail" > "$base.result" ;;
   esac
+}
+
+# Reference-model inputs that a unit test generated in this tree (its cases
+# folder) go into the copy, where the generator keeps them if their stamps
+# still match, so a mutant does not repeat the model run.
+seed_inputs() {
+  local dir=$1
+  local name=${2#unit-}
+  if [ -d "build/unit/$name/cases" ]; then
+    mkdir -p "$dir/build/unit/$name"
+    cp -r "build/unit/$name/cases" "$dir/build/unit/$name/"
+  fi
 }
 
 run_mutant() {
@@ -150,6 +161,7 @@ run_mutant() {
   local start=$SECONDS
   local result
   copy_tree "$dir"
+  seed_inputs "$dir" "${row_test[$id]}"
   result=$(mutate_and_run "$id" "$dir" "$file")
   echo "$result" > "$dir.result"
   echo "$((SECONDS - start))" > "$dir.seconds"
@@ -189,26 +201,35 @@ mutate_and_run() {
     echo "no-test"
     return
   fi
-  local status=0
-  front_end_check "$dir" "$file" "$command" "$root/$out/$id.front_end.log" || status=$?
-  case "$status" in
-    0) ;;
-    1) echo "no-build"; return ;;
-    2) echo "file not in the build of ${row_test[$id]}"; return ;;
-    *) echo "front end failed without an error, log $out/$id.front_end.log"; return ;;
-  esac
+  if ! in_test_build "$dir" "$file" "$command"; then
+    echo "file not in the build of ${row_test[$id]}"
+    return
+  fi
 
   # A failed model build or a wall-clock timeout is no kill. The cycle
   # watchdog of a testbench ends the simulation with a failure, which is.
-  status=0
+  # A build that stops on a Verilator error is a mutant that does not
+  # build, and any other build failure is an error of the run.
+  local status=0
+  local build_log=""
   (cd "$dir" && timeout "$timeout_seconds" bash -c "$command") > "$out/$id.log" 2>&1 < /dev/null \
     || status=$?
+  if grep -qE "^unit [A-Za-z0-9_]+: build failed" "$out/$id.log"; then
+    build_log=$dir/build/unit/${row_test[$id]#unit-}/build.log
+  elif grep -qE ": FAIL build, see" "$out/$id.log"; then
+    build_log=$dir/build/top/build.log
+  fi
   if [ "$status" -eq 0 ]; then
     echo "survived"
   elif [ "$status" -eq 124 ]; then
     echo "timed out after $timeout_seconds s"
-  elif grep -qE "^unit [A-Za-z0-9_]+: build failed|: FAIL build, see" "$out/$id.log"; then
-    echo "no-build"
+  elif [ -n "$build_log" ]; then
+    if grep -q "%Error" "$build_log" 2> /dev/null; then
+      cp "$build_log" "$out/$id.build.log"
+      echo "no-build"
+    else
+      echo "model build failed without a Verilator error, log $out/$id.log"
+    fi
   else
     echo "killed"
   fi
@@ -286,7 +307,7 @@ for id in "${ids[@]}"; do
       ;;
     no-build)
       not_built=$((not_built + 1))
-      printf 'NO-BUILD  %s %-32s %4d s  log %s\n' "$id" "$where" "$seconds" "$out/$id.front_end.log"
+      printf 'NO-BUILD  %s %-32s %4d s  log %s\n' "$id" "$where" "$seconds" "$out/$id.build.log"
       ;;
     gone)
       gone=$((gone + 1))

@@ -19,8 +19,11 @@ mkdir -p "$out"
 # ============================================================================
 # Read the lists
 # ============================================================================
+# A line holds a name, an optional after=NAME and the command. A test with
+# after=NAME starts once NAME has finished, whatever its result.
 declare -a names=()
 declare -A commands=()
+declare -A after=()
 declare -A known=()
 
 while IFS= read -r line || [ -n "$line" ]; do
@@ -28,6 +31,10 @@ while IFS= read -r line || [ -n "$line" ]; do
   name=${line%%[[:space:]]*}
   command=${line#"$name"}
   command=${command#"${command%%[![:space:]]*}"}
+  if [[ "$command" =~ ^after=([^[:space:]]+)[[:space:]]+(.*)$ ]]; then
+    after[$name]=${BASH_REMATCH[1]}
+    command=${BASH_REMATCH[2]}
+  fi
   if [ -z "$command" ]; then
     echo "run_tests: test $name has no command"
     exit 1
@@ -39,6 +46,13 @@ while IFS= read -r line || [ -n "$line" ]; do
   names+=("$name")
   commands[$name]=$command
 done < "$list"
+
+for name in "${!after[@]}"; do
+  if [ -z "${commands[${after[$name]}]+set}" ]; then
+    echo "run_tests: test $name waits for ${after[$name]}, which is not in $list"
+    exit 1
+  fi
+done
 
 if [ -f "$known_list" ]; then
   while IFS= read -r line || [ -n "$line" ]; do
@@ -60,11 +74,30 @@ if [ ${#names[@]} -eq 0 ]; then
 fi
 
 # ============================================================================
+# Start order
+# ============================================================================
+# Longest first, by the CPU seconds of the last run in this folder. Without
+# a last run the list order stands, which is kept longest first. A test that
+# is new since the last run counts as the longest.
+declare -A estimate=()
+if [ -f "$out/times.tsv" ]; then
+  while IFS=$'\t' read -r name result seconds cpu; do
+    [ -n "${commands[$name]+set}" ] && estimate[$name]=$cpu
+  done < "$out/times.tsv"
+fi
+mapfile -t order < <(
+  position=0
+  for name in "${names[@]}"; do
+    printf '%s\t%s\t%s\n' "${estimate[$name]:-999999}" "$position" "$name"
+    position=$((position + 1))
+  done | if [ ${#estimate[@]} -gt 0 ]; then sort -t $'\t' -k1,1nr -k2,2n; else cat; fi | cut -f3
+)
+
+# ============================================================================
 # Run
 # ============================================================================
-# Tests start in list order, which puts the longest first. Each test gets
-# its own folder and temporary folder, so that tests running side by side
-# never share a scratch file.
+# Each test gets its own folder and temporary folder, so that tests running
+# side by side never share a scratch file.
 run_one() {
   local name=$1
   local dir=$out/$name
@@ -78,16 +111,44 @@ run_one() {
   echo "$status $((SECONDS - start)) ${user%.*} ${system%.*}" > "$dir/status"
 }
 
-wall_start=$SECONDS
 for name in "${names[@]}"; do
   rm -rf "${out:?}/$name"
   mkdir -p "$out/$name/tmp"
 done
-for name in "${names[@]}"; do
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
-    wait -n || true
+
+# A test is ready when the test it waits for has written its status
+ready() {
+  local name=$1
+  [ -z "${after[$name]+set}" ] || [ -f "$out/${after[$name]}/status" ]
+}
+
+wall_start=$SECONDS
+declare -A started=()
+left=${#order[@]}
+while [ "$left" -gt 0 ]; do
+  # Tests that may start now, in start order
+  candidates=()
+  for name in "${order[@]}"; do
+    [ -n "${started[$name]+set}" ] && continue
+    ready "$name" && candidates+=("$name")
   done
-  run_one "$name" &
+  running=$(jobs -rp | wc -l)
+  for name in "${candidates[@]}"; do
+    [ "$running" -ge "$jobs" ] && break
+    started[$name]=1
+    left=$((left - 1))
+    running=$((running + 1))
+    run_one "$name" &
+  done
+  [ "$left" -eq 0 ] && break
+  if [ "$(jobs -rp | wc -l)" -eq 0 ]; then
+    if [ ${#candidates[@]} -eq 0 ]; then
+      echo "run_tests: the after= entries of $list form a loop"
+      exit 1
+    fi
+    continue
+  fi
+  wait -n || true
 done
 wait || true
 wall_seconds=$((SECONDS - wall_start))
