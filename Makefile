@@ -156,8 +156,9 @@ content:
 # ============================================================================
 # Release runs
 # ============================================================================
-# Full-size cases, run side by side outside CI. Each prints its result and
-# one line of figures.
+# Full-size cases and a full-width band of 512 lines, run side by side outside
+# CI. Each prints its result and one line of figures with the tree it was
+# built from.
 RELEASE_JOBS    ?= $(JOBS)
 RELEASE_TIMEOUT ?= 43200
 
@@ -180,13 +181,15 @@ mutants:
 # ============================================================================
 # Synthesis
 # ============================================================================
-# Runs the OpenROAD flow's synthesis step on ASAP7 for each top in
-# SYNTH_TOPS and then the slow-corner timing report. Not part of CI. One eye
-# (pa_eye_flat) and the shared units (pa_shared_flat) are synthesized apart,
-# because the whole top takes too long for one run.
+# Runs the OpenROAD flow's synthesis step on ASAP7 and then the slow-corner
+# timing report for each top in SYNTH_TOPS, the tops side by side. Not part of
+# CI. One eye (pa_eye_flat) and the shared units (pa_shared_flat) are
+# synthesized apart, because the two eyes are identical. Each run is held to
+# SYNTH_MEM_LIMIT bytes and fails if the flow, the timing script or any report
+# section fails.
 SYNTH_TOPS      ?= pa_eye_flat pa_shared_flat
 SYNTH_MEM_LIMIT ?= 8589934592
-SYNTH_WORK      := $(CURDIR)/build/synth
+SYNTH_WORK      ?= $(CURDIR)/build/synth
 SYNTH_SECTIONS  := "Cells and area per unit" "Worst slack per clock" "Worst paths" \
 	"Worst failing path per unit pair" "Worst path detail" "End of report"
 
@@ -194,23 +197,34 @@ synth:
 	@if [ -z "$${FLOW_HOME:-}" ] || [ ! -f "$${FLOW_HOME}/Makefile" ]; then \
 	  echo "synth: FLOW_HOME does not name the OpenROAD flow folder"; exit 1; fi
 	@mkdir -p $(SYNTH_WORK)
-	@for top in $(SYNTH_TOPS); do \
-	  flow="$(MAKE) --no-print-directory -C $$FLOW_HOME DESIGN_CONFIG=$(CURDIR)/syn/config.mk"; \
-	  flow+=" WORK_HOME=$(SYNTH_WORK) PA_SYNTH_TOP=$$top NUM_CORES=2"; \
+	@pids=""; \
+	for top in $(SYNTH_TOPS); do \
+	  ( flow="$(MAKE) --no-print-directory -C $$FLOW_HOME DESIGN_CONFIG=$(CURDIR)/syn/config.mk"; \
+	    flow+=" WORK_HOME=$(SYNTH_WORK) PA_SYNTH_TOP=$$top NUM_CORES=2"; \
+	    log=$(SYNTH_WORK)/$$top; \
+	    rm -f $$log.time $$log.rpt; \
+	    $$flow clean_synth > $$log.synth.log 2>&1; \
+	    /usr/bin/time -o $$log.time -f "%e %M" prlimit --as=$(SYNTH_MEM_LIMIT) $$flow synth >> $$log.synth.log 2>&1 \
+	      || { grep -E "ERROR|Error" $$log.synth.log | head -20; echo "synth: synthesis of $$top failed"; exit 1; }; \
+	    $$flow run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing > $$log.timing.log 2>&1 \
+	      || { tail -20 $$log.timing.log; echo "synth: timing of $$top failed"; exit 1; }; \
+	    sed -n '/^==== Cells and area per unit ====$$/,/^==== End of report ====$$/p' $$log.timing.log > $$log.rpt \
+	  ) & \
+	  pids+=" $$!"; \
+	  echo "synth: $$top started"; \
+	done; \
+	failed=0; \
+	for pid in $$pids; do wait $$pid || failed=1; done; \
+	if [ $$failed -ne 0 ]; then echo "synth: failed"; exit 1; fi; \
+	for top in $(SYNTH_TOPS); do \
 	  log=$(SYNTH_WORK)/$$top; \
-	  echo "synth: $$top"; \
-	  $$flow clean_synth > $$log.synth.log 2>&1; \
-	  /usr/bin/time -o $$log.time -f "%e %M" prlimit --as=$(SYNTH_MEM_LIMIT) $$flow synth >> $$log.synth.log 2>&1 \
-	    || { grep -E "ERROR|Error" $$log.synth.log | head -20; echo "synth: synthesis of $$top failed"; exit 1; }; \
-	  read seconds peak < $$log.time; \
-	  $$flow run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing > $$log.timing.log 2>&1 \
-	    || { tail -20 $$log.timing.log; echo "synth: timing of $$top failed"; exit 1; }; \
-	  sed -n '/^==== Cells and area per unit ====$$/,/^==== End of report ====$$/p' $$log.timing.log > $$log.rpt; \
 	  for section in $(SYNTH_SECTIONS); do \
 	    grep -q "^==== $$section ====$$" $$log.rpt \
 	      || { echo "synth: section '$$section' is missing from the $$top report"; exit 1; }; \
 	  done; \
+	  echo "synth: $$top"; \
 	  sed '/^==== Worst path detail ====$$/,$$d' $$log.rpt; \
+	  read seconds peak < $$log.time; \
 	  echo "synth: $$top synthesized in $$seconds s with a peak of $$((peak / 1024)) MB"; \
 	done
 
