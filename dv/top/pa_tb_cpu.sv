@@ -33,6 +33,9 @@ module pa_tb_cpu
   localparam int OWNER_POSE = 5;
   localparam int OWNER_TOGGLE = 7;
   localparam int OWNER_SHADOW = 9;
+  localparam int OWNER_COUNTERS = 11;
+  localparam int OWNER_DEBUG = 12;
+  localparam int OWNER_BLANK = 13;
 
   // A commit this far ahead of the display latch event must be latched
   localparam longint LATCH_MARGIN_PS = 8 * DISP_PERIOD_PS;
@@ -892,7 +895,6 @@ module pa_tb_cpu
 
   // Counters are compared at a point where both memories have been idle for
   // QUIET_CLOCKS, so no event can be in flight between a port and a counter.
-  localparam int OWNER_CHECK = 11;
   localparam int QUIET_CLOCKS = 96;
   localparam int ALL_COUNTERS = 32;
   localparam int DEBUG_TIMEOUT_CLOCKS = 40_000;
@@ -1097,19 +1099,19 @@ module pa_tb_cpu
     data = '0;
     err  = 1'b0;
 
-    bus_acquire(OWNER_CHECK);
+    bus_acquire(OWNER_DEBUG);
     reg_write(base + EYE_DBG_ADDR_LO, 32'(address), ok);
     if (ok) reg_write(base + EYE_DBG_ADDR_HI, 32'((address >> 32) & 'hFF), ok);
     if (ok) reg_write(base + EYE_DBG_CTRL, 32'h1 | (32'(target) << 4), ok);
-    bus_release(OWNER_CHECK);
+    bus_release(OWNER_DEBUG);
     if (!ok) return;
 
     forever begin
       wait_clocks(DEBUG_POLL_CLOCKS);
       waited += DEBUG_POLL_CLOCKS + 2;
-      bus_acquire(OWNER_CHECK);
+      bus_acquire(OWNER_DEBUG);
       reg_read(base + EYE_DBG_CTRL, ctrl, ok);
-      bus_release(OWNER_CHECK);
+      bus_release(OWNER_DEBUG);
       if (!ok) return;
       if (!ctrl[8] && ctrl[9]) break;
       if (waited > DEBUG_TIMEOUT_CLOCKS) begin
@@ -1128,12 +1130,12 @@ module pa_tb_cpu
       tb_error($sformatf("eye %0d DBG_CTRL target reads %0d, expected %0d", eye, ctrl[5:4], target));
     err = ctrl[10];
 
-    bus_acquire(OWNER_CHECK);
+    bus_acquire(OWNER_DEBUG);
     for (int k = 0; k < 8 && ok; k++) begin
       reg_read(base + EYE_DBG_DATA0 + 16'(4 * k), word, ok);
       data[32*k+:32] = word;
     end
-    bus_release(OWNER_CHECK);
+    bus_release(OWNER_DEBUG);
   endtask
 
   task automatic check_debug_memory(int eye, int frame, output bit ok);
@@ -1675,14 +1677,14 @@ module pa_tb_cpu
         if (!pa_tb_mem_pkg::mem_quiet(0, QUIET_CLOCKS * P) ||
             !pa_tb_mem_pkg::mem_quiet(1, QUIET_CLOCKS * P))
           continue;
-        bus_acquire(OWNER_CHECK);
+        bus_acquire(OWNER_COUNTERS);
         start_ps = now_ps();
         ok = 1'b1;
         for (int e = 0; e < EYES && ok; e++) begin
           read_all_counters(e, value[e], ok);
           if (ok) reg_read(eye_base(e) + EYE_IRQ_STATUS, status[e], ok);
         end
-        bus_release(OWNER_CHECK);
+        bus_release(OWNER_COUNTERS);
         if (!ok) break;
         if (pa_tb_mem_pkg::mem_busy_ps[0] >= start_ps || pa_tb_mem_pkg::mem_busy_ps[1] >= start_ps)
           continue;
@@ -1714,7 +1716,7 @@ module pa_tb_cpu
       my_epoch = epoch;
       if (disp_frame == frame + 1 && disp_line < tb_case.blank_lines() - 6 &&
           !reset_frame.exists(frame)) begin
-        bus_acquire(OWNER_CHECK);
+        bus_acquire(OWNER_BLANK);
         for (int e = 0; e < EYES && epoch == my_epoch; e++) begin
           pa_tb_outcome outcome = frame_outcome(e, frame, frame);
           longint value[3];
@@ -1733,7 +1735,7 @@ module pa_tb_cpu
           expect_range(e, frame, CNT_UNDERFLOWS, value[2], outcome.underflows_low,
                        outcome.underflows_high, "underflow frames, in the next blanking");
         end
-        bus_release(OWNER_CHECK);
+        bus_release(OWNER_BLANK);
       end
       blank_checked = frame + 1;
     end
@@ -1758,7 +1760,7 @@ module pa_tb_cpu
     bit [31:0] quads;
     bit [31:0] value;
     longint cleared_ps;
-    bus_acquire(OWNER_CHECK);
+    bus_acquire(OWNER_COUNTERS);
     for (int e = 0; e < EYES; e++) begin
       pa_tb_outcome outcome = frame_outcome(e, disp_frame, disp_frame - 1);
       int nonzero = 0;
@@ -1788,7 +1790,7 @@ module pa_tb_cpu
       $fwrite(checks_fd[e], "0 CNT_CLEAR %0d counters zero, %0d counting the last quads\n",
               ALL_COUNTERS - nonzero, nonzero);
     end
-    bus_release(OWNER_CHECK);
+    bus_release(OWNER_COUNTERS);
   endtask
 
   // ==========================================================================
