@@ -984,23 +984,24 @@ one completes. A quad that needs more lookups takes one clock per lookup.
 14.6 Replacement
 ----------------
 
-Every slot keeps the raster position (output line and quad column) of its
-last touch. Demand lookups and table write-backs touch a slot with the
-position of the quad being looked up. Prefetch allocations and prefetch hits
-touch it with the same column PREFETCH.LEAD lines further down (the line
-saturates at 4,095), because the prefetched tile is first needed about that
-many lines later, and it would otherwise age before demand reaches it. A
-touch is recent when it lies at or after the same column of the previous
-line, so a tile that demand has passed in the current line without using it
-is no longer recent. The victim is the first invalid way, otherwise the
-eligible way with the oldest touch, the lowest way on a tie. When every
-eligible way is recent, the set holds more live tiles than ways, and the way
-allocated last in the set is taken if it is eligible and not PREFETCHED, so
-the older residents stay. A prefetch miss is dropped when its victim would be
-a recent valid way, so that a prefetch never displaces a live tile. Prefetches are refused
-while 384 slots are PREFETCHED. Before the first demand lookup of a frame no
-slot is live yet, and the limit is then 768 slots, so that the prefetch in
-the blanking can cover the first lines of a frame at full size.
+Every slot keeps the raster position (output line and quad column) of its last
+touch. Demand lookups and table write-backs touch a slot with the position of
+the quad being looked up, which is position 0 until the first demand lookup of
+the frame. Prefetch allocations and prefetch hits touch it with the same
+column PREFETCH.LEAD lines further down (the line saturates at 4,095), because
+the prefetched tile is first needed about that many lines later, and it would
+otherwise age before demand reaches it. A touch is recent when it lies at or
+after the same column of the previous line, so a tile that demand has passed
+in the current line without using it is no longer recent. The victim is the
+first invalid way, otherwise the eligible way with the oldest touch, the
+lowest way on a tie. When every eligible way is recent, the set holds more
+live tiles than ways, and the way allocated last in the set is taken if it is
+eligible and not PREFETCHED, so the older residents stay. A prefetch miss is
+dropped when its victim would be a recent valid way, so that a prefetch never
+displaces a live tile. Prefetches are refused while 384 slots are PREFETCHED.
+Before the first demand lookup of a frame no slot is live yet, and the limit
+is then 768 slots, so that the prefetch in the blanking can cover the first
+lines of a frame at full size.
 
 14.7 Sampling
 -------------
@@ -1086,17 +1087,14 @@ The tiles of a probe pass two duplicate filters before they are requested.
 
 A prefetch lookup that the directory takes and then ends without a hit, a
 merge or an allocation (section 14.6) is reported back on tile_drop of its
-half, with its tile. The generator keeps up to 8 reported tiles per half and
-offers each again once 64 clocks have passed since its report, ahead of the
-next new tile of that half and past both filters. A tile that is dropped
-again is reported and kept again, a report that finds 8 tiles waiting is
-lost, and the flush and an abort empty the list.
+half, with its tile. The generator does not offer a reported tile again, and
+the filters keep its probe and the next line from asking for it, so the tile
+is fetched on demand.
 
 Every tile dropped by a filter counts once in PF_DUPLICATES, and every
 prefetch lookup that the directory accepts (tile_valid and tile_ready high)
-counts once in PF_LOOKUPS, a tile offered again included. PF_LOOKUPS can
-count two in one clock, and PF_DUPLICATES up to 15, with the rest counted
-in later clocks.
+counts once in PF_LOOKUPS. PF_LOOKUPS can count two in one clock, and
+PF_DUPLICATES up to 15, with the rest counted in later clocks.
 
 Before the first tile of a probe is offered, the generator sends the header
 cache every header sector of the probe's tiles that passed the line filter,
@@ -1105,8 +1103,8 @@ therefore preceded, in an earlier clock of the same frame, by a header
 prefetch that names a tile of its sector. The header port and both tile ports
 hold valid and the position stable until ready, except at an abort. Tile
 (tx, ty) is offered to half tx mod 2. Requests of one half follow the walk
-order, probe by probe, except for tiles offered again after a drop, and the
-order within a probe and between the halves is free.
+order, probe by probe, and the order within a probe and between the halves is
+free.
 
 14.8.3 Walk, lead and pose
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -193,9 +193,6 @@ module pa_scan_issue
   tile_t [CACHE_HALVES-1:0][RecentDepth-1:0] recent;
   logic  [CACHE_HALVES-1:0][RecentDepth-1:0] recent_valid;
   logic  [CACHE_HALVES-1:0][    RecentW-1:0] recent_ptr;
-  logic  [CACHE_HALVES-1:0]                  retry_due;
-  logic  [CACHE_HALVES-1:0]                  retry_go;
-  tile_t [CACHE_HALVES-1:0]                  retry_tile;
 
   always_comb begin
     t_taken = '0;
@@ -215,7 +212,7 @@ module pa_scan_issue
           index = CandW'(n);
         end
       end
-      pick[h] = found && !queue_valid[h][QueueDepth-1] && !retry_due[h];
+      pick[h] = found && !queue_valid[h][QueueDepth-1];
       pick_tile[h].tx = t_tx0 + TILE_X_W'(index[ColW-1:0]);
       pick_tile[h].ty = t_ty0 + TILE_Y_W'(index[CandW-1:ColW]);
       pick_dup[h] = 1'b0;
@@ -254,74 +251,12 @@ module pa_scan_issue
     end
   end
 
-  // A prefetch that the directory dropped is kept and offered again once
-  // RetryDelay clocks have passed, ahead of new tiles of its half, because
-  // the filters would never let its probe or the next line ask for it again.
-  // A drop that finds the list full is lost.
-  localparam int unsigned RetryDepth = 8;
-  localparam int unsigned RetryDelay = 64;
-  localparam int unsigned StampW = 10;
-  localparam int unsigned RetryW = $bits(tile_t) + StampW;
-
-  logic [StampW-1:0] stamp;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stamp <= '0;
-    end else begin
-      stamp <= stamp + 1'b1;
-    end
-  end
-
   for (genvar h = 0; h < CACHE_HALVES; h++) begin : g_half
     logic                   push;
-    tile_t                  push_tile;
     tile_t [QueueDepth-1:0] queue_next;
     logic  [QueueDepth-1:0] valid_next;
-    logic                   drop_seen;
-    tile_t                  drop_tile;
-    logic                   retry_valid;
-    logic  [    StampW-1:0] retry_stamp;
-    logic  [    StampW-1:0] retry_age;
 
-    // Drop reports are registered before they are written
-    always_ff @(posedge clk) begin
-      if (!rst_n || clear) begin
-        drop_seen <= 1'b0;
-      end else begin
-        drop_seen <= pref.tile_drop[h] && live;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      drop_tile.tx <= pref.drop_tx[h];
-      drop_tile.ty <= pref.drop_ty[h];
-    end
-
-    // verilator lint_off PINCONNECTEMPTY
-    pa_fifo #(
-        .DEPTH(RetryDepth),
-        .WIDTH(RetryW)
-    ) u_retry (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .flush    (clear),
-        .in_valid (drop_seen),
-        .in_ready (),
-        .in_data  ({drop_tile, stamp}),
-        .out_valid(retry_valid),
-        .out_ready(retry_go[h]),
-        .out_data ({retry_tile[h], retry_stamp}),
-        .count    ()
-    );
-    // verilator lint_on PINCONNECTEMPTY
-
-    assign retry_age    = stamp - retry_stamp;
-    assign retry_due[h] = retry_valid && (retry_age >= StampW'(RetryDelay));
-    assign retry_go[h]  = retry_due[h] && !queue_valid[h][QueueDepth-1];
-
-    assign push         = retry_go[h] || (pick[h] && !pick_dup[h]);
-    assign push_tile    = retry_go[h] ? retry_tile[h] : pick_tile[h];
+    assign push = pick[h] && !pick_dup[h];
 
     // Pop first, then the new tile goes to the first free entry
     always_comb begin
@@ -333,10 +268,10 @@ module pa_scan_issue
       end
       if (push) begin
         if (valid_next[0]) begin
-          queue_next[1] = push_tile;
+          queue_next[1] = pick_tile[h];
           valid_next[1] = 1'b1;
         end else begin
-          queue_next[0] = push_tile;
+          queue_next[0] = pick_tile[h];
           valid_next[0] = 1'b1;
         end
       end
@@ -367,6 +302,12 @@ module pa_scan_issue
     assign pref.tile_tx[h]    = queue[h][0].tx;
     assign pref.tile_ty[h]    = queue[h][0].ty;
   end
+
+  // The generator does not offer dropped prefetches again.
+  // verilator lint_off UNUSEDSIGNAL
+  logic drop_unused;
+  assign drop_unused = ^{pref.tile_drop, pref.drop_tx, pref.drop_ty};
+  // verilator lint_on UNUSEDSIGNAL
 
   // ==========================================================================
   // Counters

@@ -1,0 +1,15 @@
+rtl/pa_pkg.sv
+rtl/pa_frame_if.sv
+rtl/pa_mesh_if.sv
+rtl/pa_quad_if.sv
+rtl/pa_pref_if.sv
+-f rtl/pa_lib.f
+rtl/pa_mult.sv
+rtl/pa_recip_rom.sv
+rtl/pa_recip.sv
+rtl/pa_scan_box.sv
+rtl/pa_scan_issue.sv
+rtl/pa_scan_ahead.sv
+dv/checkers/pa_scan_ahead_chk.sv
+dv/unit/scan_ahead/tb_scan_binds.sv
+dv/unit/scan_ahead/tb_scan_ahead.sv
