@@ -102,8 +102,8 @@ The results are listed in the following table.
 | Commit and pose commit swept across the swap and latch cycles | outcomes as specified | as specified | unit-regs, top-commit_sweep, top-pose_sweep |
 | Prefetcher against the model's footprint, 25 scenarios (roll, scale, perspective, lens mesh, border, LEAD 0 to 8, commits, skips, aborts) | 0 footprint tiles missed | 0 | unit-scan_ahead |
 | Prefetcher walk rate | 7.37 pixels per clock at LEAD 8, against a demand rate of 2.81 | at least twice the demand rate | unit-scan_ahead |
-| Layer fetch, 80 random frames with aborts and read errors | 49,744 quads exact, no compositor wait at 150 ns to 1 us | no wait at full rate | unit-layer_fetch |
-| Coordinates against a double-precision computation with one floor | 3,708,792 coordinates, 0 mismatches | exact | unit-coord_gen |
+| Layer fetch, 80 random frames with aborts and read errors | 49,169 quads exact, no compositor wait at 150 ns to 1 us | no wait at full rate | unit-layer_fetch |
+| Coordinates against a double-precision computation with one floor | 3,653,112 coordinates, 0 mismatches | exact | unit-coord_gen |
 | Coordinate generator rate | 1.0000 quads per clock | 1 | unit-coord_gen |
 | Decoder rate, raw and incompressible base-plus-residual tiles | 8.00 clocks per tile | 8 or better | unit-decomp |
 | Cache rate at roll 10 degrees, scale 0.8 | 1.000 quads per clock | 1 | unit-cache_rate |
