@@ -142,6 +142,8 @@ K-18  Full-size runs with the final directory      The three-frame roll runs wit
                                                    runs of every roll completed on the tree
                                                    before that change (no underflow, eye 0 at
                                                    scale 0.8 reads 1.360 at +10 and 1.418 at -10
-                                                   times its footprint). release_roll0 was not
-                                                   repeated with the final directory
+                                                   times its footprint). release_roll0 with
+                                                   the final directory was stopped in frame 2
+                                                   too, with no underflow in frames 0 and 1
+                                                   and its amplification not computed
 ===== ============================================ ===========================================
