@@ -112,7 +112,7 @@ The results are listed in the following table.
 | Reference model against SciPy map_coordinates (order 1) | 100.0 % identical on 24 random 64 x 64 homographies | within 1 LSB | model-selftest |
 | Cache protocol models (pipeline model with 2 queued quads) | no error, 649,118 and 3,724,963 states | no error | make model |
 | Live tiles per 8-way set over roll -10 to +10, scale 0.8 to 1.3, identity mesh | 10 | 8 ways | make occupancy (fails) |
-| Full size, three frames, both eyes, all raw, steady head motion, roll 0, +10 and -10 with scale 0.8 (eye 0) and 1.3 (eye 1), directory before the raster-position replacement | no underflow; amplification 1.004 / 1.005 at roll 0, 1.360 / 1.010 at +10 and 1.418 / 1.062 at -10 (eye 0 / eye 1, worst frame) | no underflow, at most 1.15 | make release (release_roll0, release_roll0, release_roll_plus10, release_roll_minus10) |
+| Full size, three frames, both eyes, all raw, steady head motion, roll 0, +10 and -10 with scale 0.8 (eye 0) and 1.3 (eye 1), directory before the raster-position replacement | no underflow; amplification 1.004 / 1.005 at roll 0, 1.360 / 1.010 at +10 and 1.418 / 1.062 at -10 (eye 0 / eye 1, worst frame) | no underflow, at most 1.15 | make release (release_roll0, release_roll_plus10, release_roll_minus10) |
 | Full size as above with the raster-position replacement, frames 0 and 1 (the runs were stopped in frame 2) | no underflow at roll 0, +10 and -10; amplification 1.012 / 1.007 at +10 and 1.079 / 1.007 at -10 (worst frame), not computed at roll 0 | no underflow, at most 1.15 | make release (release_roll0, release_roll_plus10, release_roll_minus10) |
 | Full-width band of 512 lines at roll -10 and +10, scale 0.8, two frames | no underflow; amplification 1.069 (eye 0), 1.015 (eye 1) | at most 1.15 | make release (release_band) |
 | Full size, one frame per eye against the model, noise, lens mesh 0.010 with chromatic spread 0.1, roll 7 with perspective and roll -10, per-slice motion | 100.0000 % of channels within 1 LSB, largest error 0 LSB, no underflow | 99.9 % within 1 LSB, never over 2 LSB | make release (release_accuracy) |
