@@ -363,6 +363,9 @@ k   Name              Counts
                       filter
 22  PF_LATE           demand lookups that merged onto a fill that a prefetch
                       had allocated and that had not yet completed
+23  PF_RETRIES        retried prefetch lookups that the directory accepted
+                      (section 14.8.2)
+24  PF_RETRY_LOST     drop reports discarded from a full retry buffer
 === ================= =========================================================
 
 Every counter adds all events of a core clock in that clock, including the
@@ -750,21 +753,32 @@ exactly once per frame. Reading starts at the flush, in the vertical blanking,
 so the first rows are resident before the first active line.
 
 Each layer has a FIFO of 512 quads. A read is requested once its layer's
-FIFO has room for all of its beats and the layer is fewer than 16 pieces ahead
-of the compositor. When several layers can request, the one whose next read
-belongs to the lowest line goes first, and the lower layer on a tie. A piece
-is passed to the compositor only after its last read has returned, so the FIFO
-holds two pieces of 256 quads, one arriving while the other drains.
+FIFO has room for all of its beats beside the beats of the layer's reads
+already in flight, and the layer is fewer than 16 pieces ahead of the
+compositor. When several layers can request, the one whose next read belongs
+to the lowest line goes first, and the lower layer on a tie. A piece is passed
+to the compositor only after its last read has returned, so the FIFO holds two
+pieces of 256 quads, one arriving while the other drains.
 
-At most five layer reads are in flight, so the layer bandwidth is set by the
-number of reads rather than by the number of quads. A visible row of q quads
-takes ceil(q / 16) reads, plus one for each 4 KB boundary or 256-quad piece
-boundary that it crosses. The compositor waits for no layer when the layer
-reads for each line of an eye number at most DISP_HTOT / 48 (16 at full-size
-timing, 4 with DISP_HTOT 195), with read latency uniform between 150 ns and
-1 us. Rows whose widths are multiples of 16 quads then carry 1,024 pixels per
-line at full-size timing. Above this budget the output stays exact, but the
-eye can underflow.
+Every read of layer l carries the layer's own ID (section 11), and a layer
+keeps several reads in flight on that ID. The number in flight is limited by
+the FIFO room reserved for their beats and by the largest number of reads in
+flight per layer, which the following table gives with the budget.
+
+============================== ================================================
+Quantity                       Value
+============================== ================================================
+Reads in flight per layer      at most 16
+Layer budget per line          64 DISP_HTOT / 195 visible layer quads, summed
+                               over the enabled layers (256 quads, or 1,024
+                               pixels, at DISP_HTOT 780, and 64 quads at
+                               DISP_HTOT 195)
+============================== ================================================
+
+The compositor waits for no layer when every line holds at most the layer
+budget of visible layer quads, for any row width from one quad, any position,
+any overlap of the layers and read latency uniform between 150 ns and 1 us.
+Above the budget the output stays exact, but the eye can underflow.
 
 10.1.3 Read errors
 ~~~~~~~~~~~~~~~~~~
@@ -811,10 +825,12 @@ texel.
 =============
 
 Every read is an INCR burst of 32-byte beats. Responses may return in any
-order across IDs and may interleave beat by beat. An ID is never reused while
-a read with that ID is outstanding. m0_rready is high in every clock out of
-reset, because buffer space is reserved for every read before its address is
-sent.
+order across IDs and may interleave beat by beat, and the reads of one ID
+return in the order in which they were issued, as AXI requires. A tile,
+header, mesh or debug ID is never reused while a read with that ID is
+outstanding. Each layer has one ID of its own and keeps several reads in
+flight on it (section 10.1.2). m0_rready is high in every clock out of reset,
+because buffer space is reserved for every read before its address is sent.
 
 The ID pools and bursts are listed in the following table.
 
@@ -824,8 +840,10 @@ Client       IDs      Reads
 tile data    0 to 47  1 to 8 beats at a tile slot, 48 in flight at most
 header       48 to 55 1 beat, one header sector
 mesh rows    56, 57   1 to 16 beats, never crossing a 4 KB boundary
-layer rows   58 to 62 1 to 16 beats, never crossing a 4 KB boundary or a
-                      256-quad piece (section 10.1.2), 5 in flight at most
+layer rows   58 to 60 1 to 16 beats, never crossing a 4 KB boundary or a
+                      256-quad piece (section 10.1.2). Layer l uses ID
+                      57 + l for every read
+unused       61, 62   never issued
 debug        63       1 beat
 ============ ======== ==========================================================
 
@@ -1087,9 +1105,39 @@ The tiles of a probe pass two duplicate filters before they are requested.
 
 A prefetch lookup that the directory takes and then ends without a hit, a
 merge or an allocation (section 14.6) is reported back on tile_drop of its
-half, with its tile. The generator does not offer a reported tile again, and
-the filters keep its probe and the next line from asking for it, so the tile
-is fetched on demand.
+half, with its tile and the newest pin of its set (drop_seq, the largest pin
+of a way of the set with PIN_VALID set, or 0 when there is none). Each half
+keeps the reports in a retry buffer of 4 entries, each with the tile, the
+pin and the offset of the probe that requested the tile. The rules of the
+retry buffer are listed in the following table.
+
+======================== ======================================================
+Event                    Rule
+======================== ======================================================
+Report of a first drop   The tile enters the buffer. A full buffer first
+                         discards its oldest entry, which counts once in
+                         PF_RETRY_LOST
+Report of a retried tile The tile is left to the demand path and does not
+                         enter the buffer, so no tile is offered more than
+                         twice in a walk
+Retry due                An entry is due once the retire count (section 17.3)
+                         is above its pin, so every way pinned at the drop has
+                         become evictable. Due entries are offered in the
+                         order in which they entered
+Demand at the probe      An entry whose probe offset is at or below the demand
+                         position D (section 14.8.3) is discarded without a
+                         count, and no entry is offered once D has reached its
+                         probe
+Flush, abort, restart    The buffer is emptied, together with the duplicate
+or skip of the walk      filters
+======================== ======================================================
+
+A retry passes neither duplicate filter and does not enter the recent filter.
+A due retry is offered on the half's tile port ahead of the walk's next
+request of that half, so requests of one half follow the walk order except
+that a retry can stand between any two of them. A retry holds valid and its
+tile stable until ready like any other request. A retry that the directory
+accepts counts once in PF_LOOKUPS and once in PF_RETRIES.
 
 Every tile dropped by a filter counts once in PF_DUPLICATES, and every
 prefetch lookup that the directory accepts (tile_valid and tile_ready high)

@@ -41,8 +41,9 @@ package pa_pkg;
   localparam int unsigned HDR_IDS       = 8;
   localparam int unsigned MESH_ID_BASE  = 56;
   localparam int unsigned MESH_IDS      = 2;
+  // One ID per layer, with several reads in flight on it in order
   localparam int unsigned LAYER_ID_BASE = 58;
-  localparam int unsigned LAYER_IDS     = 5;
+  localparam int unsigned LAYER_IDS     = 3;
   localparam int unsigned DEBUG_ID_BASE = 63;
   localparam int unsigned DEBUG_IDS     = 1;
 
@@ -366,7 +367,9 @@ package pa_pkg;
   localparam int unsigned CNT_PF_LOOKUPS       = 20;
   localparam int unsigned CNT_PF_DUPLICATES    = 21;
   localparam int unsigned CNT_PF_LATE          = 22;
-  localparam int unsigned CNT_LISTED           = 23;
+  localparam int unsigned CNT_PF_RETRIES       = 23;
+  localparam int unsigned CNT_PF_RETRY_LOST    = 24;
+  localparam int unsigned CNT_LISTED           = 25;
 
   // Largest number of events of one counter in one clock
   localparam int unsigned CNT_INC_W = 4;

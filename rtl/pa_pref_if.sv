@@ -17,6 +17,7 @@ interface pa_pref_if;
   logic [CACHE_HALVES-1:0]                 tile_drop;
   logic [CACHE_HALVES-1:0][TILE_X_W-1:0]   drop_tx;
   logic [CACHE_HALVES-1:0][TILE_Y_W-1:0]   drop_ty;
+  logic [CACHE_HALVES-1:0][QUAD_SEQ_W-1:0] drop_seq;
 
   // Header sector prefetch, named by any tile of the sector
   logic                                    hdr_valid;
@@ -32,6 +33,7 @@ interface pa_pref_if;
       input  tile_drop,
       input  drop_tx,
       input  drop_ty,
+      input  drop_seq,
       output hdr_valid,
       input  hdr_ready,
       output hdr_tx,
@@ -45,7 +47,8 @@ interface pa_pref_if;
       input  tile_ty,
       output tile_drop,
       output drop_tx,
-      output drop_ty
+      output drop_ty,
+      output drop_seq
   );
 
   modport hdr(

@@ -239,6 +239,8 @@
 #define PA_CNT_PF_LOOKUPS              20u
 #define PA_CNT_PF_DUPLICATES           21u
 #define PA_CNT_PF_LATE                 22u
+#define PA_CNT_PF_RETRIES              23u
+#define PA_CNT_PF_RETRY_LOST           24u
 
 // Debug window
 #define PA_DBG_CTRL                    0x500u
