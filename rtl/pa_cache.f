@@ -7,6 +7,9 @@ rtl/pa_retire_if.sv
 rtl/pa_unit_dbg_if.sv
 rtl/pa_tile_window.sv
 rtl/pa_tile_lookup.sv
+rtl/pa_tile_dir_slots.sv
+rtl/pa_tile_dir_read.sv
+rtl/pa_tile_dir_half.sv
 rtl/pa_tile_dir.sv
 rtl/pa_sample_queue.sv
 rtl/pa_tile_store.sv

@@ -11,6 +11,7 @@ module pa_cache
     input  eye_cfg_t                             cfg,
            pa_quad_if.dst                        quad_in,
            pa_pref_if.dir                        pref,
+           pa_retire_if                          retire,
            pa_fill_req_if.src                    fill_req,
            pa_fill_done_if.cache                 fill_done,
            pa_pix_if.src                         pix_out,
@@ -28,7 +29,6 @@ module pa_cache
   pa_rec_if rec_lookup ();
   pa_rec_if rec_sampler ();
   pa_store_rd_if store_rd ();
-  pa_retire_if retire ();
   pa_unit_dbg_if store_dbg ();
   pa_unit_dbg_if dir_dbg ();
 

@@ -46,7 +46,11 @@ module pa_tile_dir_chk
     input way_t                                         r_newest,
     input logic                                         w_valid,
     input logic                                         last_set_alloc,
-    input logic                                         merge
+    input logic                                         merge,
+    input logic                                         drop,
+    input logic        [  TILE_X_W-1:0]                 drop_tx,
+    input logic        [  TILE_Y_W-1:0]                 drop_ty,
+    input seq_t                                         drop_seq
 );
 
   // ==========================================================================
@@ -217,6 +221,57 @@ module pa_tile_dir_chk
       end
     end
   end
+
+  // ==========================================================================
+  // Dropped prefetch report
+  // ==========================================================================
+  // A report follows its decision by one clock. It names the set decided on
+  // and carries the newest pin of that set as the arrays held it in the
+  // clock of the decision.
+  seq_t set_newest_pin;
+  seq_t decided_pin;
+  set_t decided_set;
+  set_t drop_set;
+
+  assign drop_set = tile_set(drop_tx[HALF_W+:SET_W], drop_ty[SET_W-1:0]);
+
+  always_comb begin
+    set_newest_pin = '0;
+    for (int w = 0; w < CACHE_WAYS; w++) begin
+      if (st_pin_valid[w_set][w] && (st_pin[w_set][w] > set_newest_pin)) begin
+        set_newest_pin = st_pin[w_set][w];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    decided_pin <= set_newest_pin;
+    decided_set <= w_set;
+  end
+
+  a_drop_set :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) drop |-> drop_set == decided_set)
+  else
+    $error(
+        "dir half %0d: drop of tile (%0d, %0d) decided in set %0d",
+        HALF,
+        drop_tx,
+        drop_ty,
+        decided_set
+    );
+
+  a_drop_newest_pin :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) drop |-> drop_seq == decided_pin)
+  else
+    $error(
+        "dir half %0d: drop of tile (%0d, %0d) reports pin %0d, the newest of set %0d is %0d",
+        HALF,
+        drop_tx,
+        drop_ty,
+        drop_seq,
+        decided_set,
+        decided_pin
+    );
 
   // ==========================================================================
   // One way per tile

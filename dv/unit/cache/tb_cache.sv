@@ -19,6 +19,7 @@ module tb_cache;
   pa_frame_if frame ();
   pa_quad_if quad ();
   pa_pref_if pref ();
+  pa_retire_if retire ();
   pa_fill_req_if fill_req ();
   pa_fill_done_if fill_done ();
   pa_pix_if pix ();
@@ -40,6 +41,7 @@ module tb_cache;
       .cfg              (cfg),
       .quad_in          (quad),
       .pref             (pref),
+      .retire           (retire),
       .fill_req         (fill_req),
       .fill_done        (fill_done),
       .pix_out          (pix),
@@ -274,6 +276,7 @@ module tb_cache;
   int          pix_ready_pct;
   longint      quads_in;
   longint      quads_out;
+  longint      frame_quads;
   longint      first_accept;
   longint      last_accept;
 
@@ -303,6 +306,7 @@ module tb_cache;
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      frame_quads = 0;
       quad.valid <= offer_at_release && (quad_queue.size() > 0);
       if (quad_queue.size() > 0) begin
         quad.data <= quad_queue[0];
@@ -318,6 +322,7 @@ module tb_cache;
         end
         last_accept = cycle;
         quads_in++;
+        frame_quads++;
         void'(quad_queue.pop_front());
       end
       if (quad_queue.size() > 0 && (($urandom % 100) < quad_valid_pct || (quad.valid && !quad.ready))) begin
@@ -543,6 +548,45 @@ module tb_cache;
   endtask
 
   // ==========================================================================
+  // Dropped prefetch reports
+  // ==========================================================================
+  // A report names a tile of its own half, and its pin is 0 or the sequence
+  // number of a quad already taken in the frame.
+  typedef struct {
+    int tx;
+    int ty;
+    int seq;
+  } drop_report_t;
+
+  drop_report_t drop_reports[CACHE_HALVES][$];
+  longint       drops_seen;
+
+  for (genvar h = 0; h < CACHE_HALVES; h++) begin : g_drop
+    always @(posedge clk) begin
+      if (rst_n && pref.tile_drop[h]) begin
+        drop_report_t d;
+        d.tx  = int'(pref.drop_tx[h]);
+        d.ty  = int'(pref.drop_ty[h]);
+        d.seq = int'(pref.drop_seq[h]);
+        if (d.tx % 2 != h) begin
+          fail($sformatf("drop of tile (%0d, %0d) reported by half %0d", d.tx, d.ty, h));
+        end
+        if (d.seq != 0 && longint'(d.seq) >= frame_quads) begin
+          fail($sformatf(
+               "drop of tile (%0d, %0d) reports pin %0d with %0d quads in the frame",
+               d.tx,
+               d.ty,
+               d.seq,
+               frame_quads
+               ));
+        end
+        drop_reports[h].push_back(d);
+        drops_seen++;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Counters
   // ==========================================================================
   longint count_lookup;
@@ -606,13 +650,13 @@ module tb_cache;
   for (genvar h = 0; h < CACHE_HALVES; h++) begin : g_events
     always @(posedge clk) begin
       if (rst_n) begin
-        ev_merge += longint'(u_dut.u_dir.g_half[h].w_valid && u_dut.u_dir.g_half[h].merge
-                             && u_dut.u_dir.g_half[h].do_hit);
-        ev_hold += longint'(u_dut.u_dir.g_half[h].r_hold);
-        ev_forward += longint'((u_dut.u_dir.g_half[h].do_alloc || u_dut.u_dir.g_half[h].do_hit)
-                               && u_dut.u_dir.g_half[h].s_load
-                               && u_dut.u_dir.g_half[h].w_set == u_dut.u_dir.g_half[h].s_set);
-        ev_no_victim += longint'(u_dut.u_dir.g_half[h].no_victim);
+        ev_merge += longint'(u_dut.u_dir.g_half[h].u_half.w_valid && u_dut.u_dir.g_half[h].u_half.merge
+                             && u_dut.u_dir.g_half[h].u_half.do_hit);
+        ev_hold += longint'(u_dut.u_dir.g_half[h].u_half.r_hold);
+        ev_forward += longint'((u_dut.u_dir.g_half[h].u_half.do_alloc || u_dut.u_dir.g_half[h].u_half.do_hit)
+                               && u_dut.u_dir.g_half[h].u_half.s_load
+                               && u_dut.u_dir.g_half[h].u_half.w_set == u_dut.u_dir.g_half[h].u_half.s_set);
+        ev_no_victim += longint'(u_dut.u_dir.g_half[h].u_half.no_victim);
         ev_drain += longint'(u_dut.u_lookup.drain[h]);
       end
     end
@@ -647,9 +691,12 @@ module tb_cache;
     fills_issued        = 0;
     fill_errors         = 0;
     prefetches_taken    = 0;
+    drops_seen          = 0;
     quads_in            = 0;
     quads_out           = 0;
     fetch_count.delete();
+    drop_reports[0].delete();
+    drop_reports[1].delete();
   endtask
 
   // ==========================================================================
@@ -740,6 +787,7 @@ module tb_cache;
     frame.flush <= 1'b0;
     frame.run   <= 1'b1;
     fill_reset();
+    frame_quads = 0;
     frame_number++;
   endtask
 
@@ -794,8 +842,8 @@ module tb_cache;
   endtask
 
   task automatic report(string name);
-    $display("%s: quads %0d in, %0d out, fills %0d (errors %0d), prefetches %0d", name, quads_in,
-             quads_out, fills_issued, fill_errors, prefetches_taken);
+    $display("%s: quads %0d in, %0d out, fills %0d (errors %0d), prefetches %0d (dropped %0d)",
+             name, quads_in, quads_out, fills_issued, fill_errors, prefetches_taken, drops_seen);
     $display(
         "%s: counters lookup %0d miss %0d prefetch_fill %0d pf_late %0d lookup_stall %0d ticket_wait %0d",
         name, count_lookup, count_miss, count_prefetch_fill, count_pf_late, count_lookup_stall,

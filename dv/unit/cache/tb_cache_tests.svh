@@ -407,7 +407,8 @@ longint ev_dbg_direct;
 always @(posedge clk) begin
   if (rst_n) begin
     ev_dbg_discard += longint'(u_dut.u_dir.dbg_queued && u_dut.u_dir.discard);
-    ev_dbg_direct += longint'(|u_dut.u_dir.dbg_direct);
+    ev_dbg_direct += longint'(u_dut.u_dir.g_half[0].u_half.dbg_direct
+                              || u_dut.u_dir.g_half[1].u_half.dbg_direct);
   end
 end
 
@@ -646,9 +647,9 @@ always @(posedge clk) begin
   if (rst_n) begin
     for (int h = 0; h < CACHE_HALVES; h++) begin
       if (h == 0) begin
-        ev_hit_replaced += longint'(u_dut.u_dir.g_half[0].r_hold
-                                    && u_dut.u_dir.g_half[0].r_hit_vec != '0
-                                    && u_dut.u_dir.g_half[0].r_hit_way == u_dut.u_dir.g_half[0].victim);
+        ev_hit_replaced += longint'(u_dut.u_dir.g_half[0].u_half.r_hold
+                                    && u_dut.u_dir.g_half[0].u_half.r_hit_vec != '0
+                                    && u_dut.u_dir.g_half[0].u_half.r_hit_way == u_dut.u_dir.g_half[0].u_half.victim);
       end
     end
   end
@@ -784,6 +785,117 @@ task automatic test_prefetch_kept();
   end
 endtask
 
+// A prefetch into a full set whose ways are all recent is dropped and
+// reports the newest pin of the set. The testbench keeps its own pins for
+// that set, the sequence number of the newest quad that used each tile.
+// Before each prefetch the table entries of half 0 are pushed out through
+// other sets, so that every reference has reached the directory.
+int drop_pins[int];
+int drop_quads;
+
+task automatic drop_reference(int row);
+  int tx;
+  tx = cex_column(row);
+  tile_quad(0, drop_quads, '{tx, tx, tx}, '{row, row, row});
+  drop_pins[row] = drop_quads;
+  drop_quads++;
+endtask
+
+// Forty tiles of half 0, more than twice the table, in sets 40 + round to
+// 59 + round and 50 + round to 5 + round, so that every entry leaves
+task automatic drop_churn(int round);
+  for (int k = 0; k < 40; k++) begin
+    int tx;
+    int ty;
+    tx = 20 + 2 * (k % 20);
+    ty = 30 + 10 * (k / 20) + round;
+    tile_quad(0, drop_quads, '{tx, tx, tx}, '{ty, ty, ty});
+    drop_quads++;
+  end
+endtask
+
+// Newest pin of the set in the testbench's own pins
+function automatic int drop_newest();
+  int newest;
+  newest = 0;
+  foreach (drop_pins[r]) begin
+    if (drop_pins[r] > newest) begin
+      newest = drop_pins[r];
+    end
+  end
+  return newest;
+endfunction
+
+task automatic drop_check(int row, int want);
+  int tx;
+  tx = cex_column(row);
+  wait (pref_queue[0].size() == 0);
+  wait_idle(20000);
+  if (drop_reports[0].size() != 1) begin
+    fail($sformatf("prefetch of (%0d, %0d) gave %0d drop reports, expected 1", tx, row,
+                   drop_reports[0].size()));
+  end else if (drop_reports[0][0].tx != tx || drop_reports[0][0].ty != row) begin
+    fail($sformatf("drop reported for (%0d, %0d), expected (%0d, %0d)", drop_reports[0][0].tx,
+                   drop_reports[0][0].ty, tx, row));
+  end else if (drop_reports[0][0].seq != want) begin
+    fail($sformatf("drop of (%0d, %0d) reports pin %0d, the newest quad of its set is %0d", tx,
+                   row, drop_reports[0][0].seq, want));
+  end
+  if (fetch_count.exists(tile_key(tx, row))) begin
+    fail($sformatf("prefetch of (%0d, %0d) replaced a recent way", tx, row));
+  end
+endtask
+
+task automatic drop_expect(int round);
+  int row;
+  row = CACHE_WAYS + round;
+  drop_churn(round);
+  wait_idle(20000);
+  drop_reports[0].delete();
+  prefetch(cex_column(row), row);
+  drop_check(row, drop_newest());
+endtask
+
+task automatic test_drop_report();
+  cex_start("drop_report", 209);
+  drop_pins.delete();
+  drop_quads = 0;
+
+  // All quads lie in line 0, so every way of the set stays recent
+  for (int row = 0; row < CACHE_WAYS; row++) begin
+    drop_reference(row);
+  end
+  drop_reference(5);
+  drop_reference(2);
+  drop_reference(6);
+  drop_reference(3);
+  drop_expect(0);
+
+  // The table has let go of these tiles, so the lookups write the pins
+  drop_reference(1);
+  drop_reference(4);
+  drop_expect(1);
+
+  drop_reference(0);
+  drop_reference(7);
+  drop_reference(0);
+  drop_expect(2);
+
+  // A demand hit writes its pin in the clock in which the prefetch right
+  // behind it reads the set
+  drop_reports[0].delete();
+  echo_pf_tx = cex_column(CACHE_WAYS + 3);
+  echo_pf_ty = CACHE_WAYS + 3;
+  echo_ty    = 5;
+  echo_tx    = cex_column(5);
+  drop_reference(5);
+  wait (echo_tx < 0);
+  drop_check(CACHE_WAYS + 3, drop_newest());
+
+  report(test_name);
+  check_counts();
+endtask
+
 task automatic cex_stall_without_table_writeback();
   test_name = "cex_stall_without_table_writeback";
   test_full_set();
@@ -917,6 +1029,7 @@ task automatic run_one(string name);
     "reset": test_reset();
     "frame": test_frame();
     "prefetch_kept": test_prefetch_kept();
+    "drop_report": test_drop_report();
     "rate": test_rate();
     "cex_hit_on_replaced_way": cex_hit_on_replaced_way();
     "cex_stale_directory_read": cex_stale_directory_read();
@@ -944,6 +1057,7 @@ task automatic run_tests(string name);
         "reset",
         "frame",
         "prefetch_kept",
+        "drop_report",
         "cex_hit_on_replaced_way",
         "cex_stale_directory_read",
         "cex_stall_without_table_writeback",
