@@ -26,6 +26,7 @@ module pa_eye
   pa_fill_req_if fill_req ();
   pa_fill_done_if fill_done ();
   pa_pref_if pref ();
+  pa_retire_if retire ();
   pa_rd_if mesh_rd ();
   pa_rd_if layer_rd ();
   pa_rd_if debug_rd ();
@@ -133,25 +134,30 @@ module pa_eye
 
   logic [CNT_INC_W-1:0] cnt_pf_lookup;
   logic [CNT_INC_W-1:0] cnt_pf_duplicate;
+  logic [CNT_INC_W-1:0] cnt_pf_retry;
+  logic [CNT_INC_W-1:0] cnt_pf_retry_lost;
 
   pa_scan_ahead u_scan_ahead (
-      .clk             (clk_core),
-      .rst_n           (rst_core_n),
-      .frame           (eye_frame),
-      .slices_latched  (eye_frame.slices_latched),
-      .cfg             (cfg.cfg),
-      .disp            (cfg.disp),
-      .slice_latch     (cfg.slice_latch),
-      .latch_slice     (cfg.latch_slice),
-      .pose            (cfg.pose),
-      .pose_committed  (cfg.pose_committed),
-      .pose_commit     (cfg.pose_commit),
-      .mesh            (mesh),
-      .mesh_release    (mesh.coord_release),
-      .demand          (quad),
-      .pref            (pref),
-      .cnt_pf_lookup   (cnt_pf_lookup),
-      .cnt_pf_duplicate(cnt_pf_duplicate)
+      .clk              (clk_core),
+      .rst_n            (rst_core_n),
+      .frame            (eye_frame),
+      .slices_latched   (eye_frame.slices_latched),
+      .cfg              (cfg.cfg),
+      .disp             (cfg.disp),
+      .slice_latch      (cfg.slice_latch),
+      .latch_slice      (cfg.latch_slice),
+      .pose             (cfg.pose),
+      .pose_committed   (cfg.pose_committed),
+      .pose_commit      (cfg.pose_commit),
+      .mesh             (mesh),
+      .mesh_release     (mesh.coord_release),
+      .demand           (quad),
+      .retire           (retire),
+      .pref             (pref),
+      .cnt_pf_lookup    (cnt_pf_lookup),
+      .cnt_pf_duplicate (cnt_pf_duplicate),
+      .cnt_pf_retry     (cnt_pf_retry),
+      .cnt_pf_retry_lost(cnt_pf_retry_lost)
   );
 
   // ==========================================================================
@@ -172,6 +178,7 @@ module pa_eye
       .cfg              (cfg.cfg),
       .quad_in          (quad),
       .pref             (pref),
+      .retire           (retire),
       .fill_req         (fill_req),
       .fill_done        (fill_done),
       .pix_out          (pix),
@@ -283,6 +290,8 @@ module pa_eye
     cnt_inc[CNT_PF_LOOKUPS]       = cnt_pf_lookup;
     cnt_inc[CNT_PF_DUPLICATES]    = cnt_pf_duplicate;
     cnt_inc[CNT_PF_LATE]          = cnt_pf_late;
+    cnt_inc[CNT_PF_RETRIES]       = cnt_pf_retry;
+    cnt_inc[CNT_PF_RETRY_LOST]    = cnt_pf_retry_lost;
   end
 
   pa_counters #(

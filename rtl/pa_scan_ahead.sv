@@ -3,8 +3,8 @@
 // ============================================================================
 
 // The walk uses only the raster size of disp, the mesh, source, border and
-// prefetch fields of cfg, the homographies of the poses and the position of
-// the demand quads.
+// prefetch fields of cfg, the homographies of the poses, the position of
+// the demand quads and the retire count.
 // verilator lint_off UNUSEDSIGNAL
 module pa_scan_ahead
   import pa_pkg::*;
@@ -23,9 +23,12 @@ module pa_scan_ahead
            pa_mesh_if.scan                   mesh,
     input  logic            [MESH_IDX_W-1:0] mesh_release,
            pa_quad_if.mon                    demand,
+           pa_retire_if.mon                  retire,
            pa_pref_if.gen                    pref,
     output logic            [ CNT_INC_W-1:0] cnt_pf_lookup,
-    output logic            [ CNT_INC_W-1:0] cnt_pf_duplicate
+    output logic            [ CNT_INC_W-1:0] cnt_pf_duplicate,
+    output logic            [ CNT_INC_W-1:0] cnt_pf_retry,
+    output logic            [ CNT_INC_W-1:0] cnt_pf_retry_lost
 );
   // verilator lint_on UNUSEDSIGNAL
 
@@ -100,6 +103,37 @@ module pa_scan_ahead
     end else if (demand.valid && demand.ready) begin
       demand_line <= demand.data.line;
       demand_x    <= {1'b0, demand.data.qx, 2'b00} + PosXW'(QUAD_PIX);
+    end
+  end
+
+  // The same position with the end of a line taken as the start of the next,
+  // for the retry buffer
+  logic [OUT_Y_W-1:0] reach_line;
+  logic [OUT_X_W-1:0] reach_x;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || frame.flush) begin
+      reach_line <= '0;
+      reach_x    <= '0;
+    end else if (demand.valid && demand.ready) begin
+      if ({1'b0, demand.data.qx, 2'b00} + PosXW'(QUAD_PIX) >= line_pixels) begin
+        reach_line <= demand.data.line + 1'b1;
+        reach_x    <= '0;
+      end else begin
+        reach_line <= demand.data.line;
+        reach_x    <= {demand.data.qx, 2'b00} + OUT_X_W'(QUAD_PIX);
+      end
+    end
+  end
+
+  // Retire count of the clock before
+  logic [QUAD_SEQ_W-1:0] retired;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || frame.flush) begin
+      retired <= '0;
+    end else begin
+      retired <= retire.retired;
     end
   end
 
@@ -343,6 +377,8 @@ module pa_scan_ahead
   logic [TILE_X_W-1:0] box_ptx1;
   logic [TILE_Y_W-1:0] box_pty0;
   logic [TILE_Y_W-1:0] box_pty1;
+  logic [ OUT_Y_W-1:0] box_y;
+  logic [  ProbeW-1:0] box_k;
 
   pa_scan_box #(
       .PROBE_W(ProbeW)
@@ -377,13 +413,15 @@ module pa_scan_ahead
       .out_ptx0      (box_ptx0),
       .out_ptx1      (box_ptx1),
       .out_pty0      (box_pty0),
-      .out_pty1      (box_pty1)
+      .out_pty1      (box_pty1),
+      .out_y         (box_y),
+      .out_k         (box_k)
   );
 
   // ==========================================================================
   // Probe FIFO
   // ==========================================================================
-  localparam int unsigned RecordW = 1 + 4 * TILE_X_W + 4 * TILE_Y_W;
+  localparam int unsigned RecordW = 1 + 4 * TILE_X_W + 4 * TILE_Y_W + OUT_Y_W + ProbeW;
 
   logic [RecordW-1:0] fifo_in;
   logic [RecordW-1:0] fifo_out;
@@ -391,7 +429,17 @@ module pa_scan_ahead
   logic               fifo_ready;
 
   assign fifo_in = {
-    box_prev_valid, box_tx0, box_tx1, box_ty0, box_ty1, box_ptx0, box_ptx1, box_pty0, box_pty1
+    box_prev_valid,
+    box_tx0,
+    box_tx1,
+    box_ty0,
+    box_ty1,
+    box_ptx0,
+    box_ptx1,
+    box_pty0,
+    box_pty1,
+    box_y,
+    box_k
   };
 
   // The walk credit keeps the FIFO from filling, so in_ready is not used.
@@ -425,29 +473,42 @@ module pa_scan_ahead
   logic [TILE_X_W-1:0] in_ptx1;
   logic [TILE_Y_W-1:0] in_pty0;
   logic [TILE_Y_W-1:0] in_pty1;
+  logic [ OUT_Y_W-1:0] in_y;
+  logic [  ProbeW-1:0] in_k;
 
-  assign {in_prev_valid, in_tx0, in_tx1, in_ty0, in_ty1, in_ptx0, in_ptx1, in_pty0, in_pty1} =
-      fifo_out;
+  assign {
+    in_prev_valid, in_tx0, in_tx1, in_ty0, in_ty1, in_ptx0, in_ptx1, in_pty0, in_pty1, in_y, in_k
+  } = fifo_out;
 
-  pa_scan_issue u_issue (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .clear           (frame.flush || frame.abort),
-      .live            (live),
-      .in_valid        (fifo_valid),
-      .in_ready        (fifo_ready),
-      .in_tx0          (in_tx0),
-      .in_tx1          (in_tx1),
-      .in_ty0          (in_ty0),
-      .in_ty1          (in_ty1),
-      .in_prev_valid   (in_prev_valid),
-      .in_ptx0         (in_ptx0),
-      .in_ptx1         (in_ptx1),
-      .in_pty0         (in_pty0),
-      .in_pty1         (in_pty1),
-      .pref            (pref),
-      .cnt_pf_lookup   (cnt_pf_lookup),
-      .cnt_pf_duplicate(cnt_pf_duplicate)
+  pa_scan_issue #(
+      .PROBE_W(ProbeW)
+  ) u_issue (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (frame.flush || frame.abort),
+      .live             (live),
+      .walk_moved       (jump),
+      .in_valid         (fifo_valid),
+      .in_ready         (fifo_ready),
+      .in_tx0           (in_tx0),
+      .in_tx1           (in_tx1),
+      .in_ty0           (in_ty0),
+      .in_ty1           (in_ty1),
+      .in_prev_valid    (in_prev_valid),
+      .in_ptx0          (in_ptx0),
+      .in_ptx1          (in_ptx1),
+      .in_pty0          (in_pty0),
+      .in_pty1          (in_pty1),
+      .in_y             (in_y),
+      .in_k             (in_k),
+      .reach_line       (reach_line),
+      .reach_x          (reach_x),
+      .retired          (retired),
+      .pref             (pref),
+      .cnt_pf_lookup    (cnt_pf_lookup),
+      .cnt_pf_duplicate (cnt_pf_duplicate),
+      .cnt_pf_retry     (cnt_pf_retry),
+      .cnt_pf_retry_lost(cnt_pf_retry_lost)
   );
 
 endmodule

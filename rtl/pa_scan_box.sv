@@ -37,7 +37,9 @@ module pa_scan_box
     output logic        [ TILE_X_W-1:0] out_ptx0,
     output logic        [ TILE_X_W-1:0] out_ptx1,
     output logic        [ TILE_Y_W-1:0] out_pty0,
-    output logic        [ TILE_Y_W-1:0] out_pty1
+    output logic        [ TILE_Y_W-1:0] out_pty1,
+    output logic        [  OUT_Y_W-1:0] out_y,
+    output logic        [  PROBE_W-1:0] out_k
 );
 
   // ==========================================================================
@@ -86,6 +88,7 @@ module pa_scan_box
     logic               prev_ok;
     logic               span2;
     logic [PROBE_W-1:0] k;
+    logic [OUT_Y_W-1:0] y;
   } ctl_t;
 
   // Per vertex column: smallest and largest offset of each axis
@@ -121,12 +124,14 @@ module pa_scan_box
     ctl[1].prev_ok <= in_prev_ok;
     ctl[1].span2   <= in_span2;
     ctl[1].k       <= in_k;
+    ctl[1].y       <= in_y;
     for (int s = 2; s <= StageOut; s++) begin
       ctl[s].probe   <= ctl[s-1].probe;
       ctl[s].skip    <= ctl[s-1].skip;
       ctl[s].prev_ok <= ctl[s-1].prev_ok;
       ctl[s].span2   <= ctl[s-1].span2;
       ctl[s].k       <= ctl[s-1].k;
+      ctl[s].y       <= ctl[s-1].y;
     end
   end
 
@@ -584,5 +589,7 @@ module pa_scan_box
   assign out_ty1                                  = ty1_18;
   assign out_prev_valid                           = ctl[StageOut].prev_ok && prev_box_valid;
   assign {out_ptx0, out_ptx1, out_pty0, out_pty1} = prev_rdata[PrevW-2:0];
+  assign out_y                                    = ctl[StageOut].y;
+  assign out_k                                    = ctl[StageOut].k;
 
 endmodule

@@ -1,28 +1,38 @@
 // ============================================================================
-// pa_scan_issue.sv : prefetch filters, header and tile requests
+// pa_scan_issue.sv : prefetch filters, retries, header and tile requests
 // ============================================================================
 
 module pa_scan_issue
   import pa_pkg::*;
-(
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          clear,
-    input  logic                          live,
-    input  logic                          in_valid,
-    output logic                          in_ready,
-    input  logic          [ TILE_X_W-1:0] in_tx0,
-    input  logic          [ TILE_X_W-1:0] in_tx1,
-    input  logic          [ TILE_Y_W-1:0] in_ty0,
-    input  logic          [ TILE_Y_W-1:0] in_ty1,
-    input  logic                          in_prev_valid,
-    input  logic          [ TILE_X_W-1:0] in_ptx0,
-    input  logic          [ TILE_X_W-1:0] in_ptx1,
-    input  logic          [ TILE_Y_W-1:0] in_pty0,
-    input  logic          [ TILE_Y_W-1:0] in_pty1,
-           pa_pref_if.gen                 pref,
-    output logic          [CNT_INC_W-1:0] cnt_pf_lookup,
-    output logic          [CNT_INC_W-1:0] cnt_pf_duplicate
+#(
+    parameter int unsigned PROBE_W = 9
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           clear,
+    input  logic                           live,
+    input  logic                           walk_moved,
+    input  logic                           in_valid,
+    output logic                           in_ready,
+    input  logic          [  TILE_X_W-1:0] in_tx0,
+    input  logic          [  TILE_X_W-1:0] in_tx1,
+    input  logic          [  TILE_Y_W-1:0] in_ty0,
+    input  logic          [  TILE_Y_W-1:0] in_ty1,
+    input  logic                           in_prev_valid,
+    input  logic          [  TILE_X_W-1:0] in_ptx0,
+    input  logic          [  TILE_X_W-1:0] in_ptx1,
+    input  logic          [  TILE_Y_W-1:0] in_pty0,
+    input  logic          [  TILE_Y_W-1:0] in_pty1,
+    input  logic          [   OUT_Y_W-1:0] in_y,
+    input  logic          [   PROBE_W-1:0] in_k,
+    input  logic          [   OUT_Y_W-1:0] reach_line,
+    input  logic          [   OUT_X_W-1:0] reach_x,
+    input  logic          [QUAD_SEQ_W-1:0] retired,
+           pa_pref_if.gen                  pref,
+    output logic          [ CNT_INC_W-1:0] cnt_pf_lookup,
+    output logic          [ CNT_INC_W-1:0] cnt_pf_duplicate,
+    output logic          [ CNT_INC_W-1:0] cnt_pf_retry,
+    output logic          [ CNT_INC_W-1:0] cnt_pf_retry_lost
 );
 
   localparam int unsigned Cols = 8;
@@ -45,8 +55,16 @@ module pa_scan_issue
   localparam int unsigned SecSpanRows = 3;
   localparam int unsigned Quads = SecSpanCols * SecSpanRows;
   localparam int unsigned QuadW = $clog2(Quads);
+  localparam int unsigned ProbeShift = 3;
+  localparam int unsigned QueueDepth = 2;
+  localparam int unsigned RetryDepth = 4;
+  localparam int unsigned RetryCountW = $clog2(RetryDepth + 1);
+  localparam int unsigned RetryIndexW = $clog2(RetryDepth);
+  localparam int unsigned SentDepth = 8;
+  localparam int unsigned SentW = $clog2(SentDepth);
 
   typedef logic [Cands-1:0] mask_t;
+  typedef logic [QUAD_SEQ_W-1:0] seq_t;
 
   typedef struct packed {
     logic [TILE_X_W-1:0] tx;
@@ -54,9 +72,39 @@ module pa_scan_issue
   } tile_t;
 
   typedef struct packed {
+    logic [OUT_Y_W-1:0] y;
+    logic [PROBE_W-1:0] k;
+  } probe_t;
+
+  typedef struct packed {
+    tile_t  tile;
+    probe_t probe;
+  } request_t;
+
+  typedef struct packed {
+    tile_t  tile;
+    probe_t probe;
+    logic   retry;
+    logic   stale;
+  } sent_t;
+
+  typedef struct packed {
+    tile_t  tile;
+    probe_t probe;
+    seq_t   pin;
+  } retry_t;
+
+  typedef struct packed {
     logic [SecColW-1:0] col;
     logic [SecRowW-1:0] row;
   } sector_t;
+
+  // Demand has reached a probe once D is at or beyond its first pixel
+  function automatic logic reached(probe_t probe, logic [OUT_Y_W-1:0] line, logic [OUT_X_W-1:0] x);
+    logic [OUT_X_W-1:0] start;
+    start = {probe.k, {ProbeShift{1'b0}}};
+    return (probe.y < line) || ((probe.y == line) && (start <= x));
+  endfunction
 
   // ==========================================================================
   // Candidate masks of the incoming probe
@@ -87,6 +135,7 @@ module pa_scan_issue
   logic    [   TILE_X_W-1:0] s_tx0;
   logic    [   TILE_Y_W-1:0] s_ty0;
   mask_t                     s_mask;
+  probe_t                    s_probe;
   logic                      s_load;
   logic                      s_move;
   logic                      t_free;
@@ -166,9 +215,10 @@ module pa_scan_issue
 
   always_ff @(posedge clk) begin
     if (s_load) begin
-      s_tx0  <= in_tx0;
-      s_ty0  <= in_ty0;
-      s_mask <= in_new;
+      s_tx0   <= in_tx0;
+      s_ty0   <= in_ty0;
+      s_mask  <= in_new;
+      s_probe <= '{y: in_y, k: in_k};
     end
   end
 
@@ -177,22 +227,33 @@ module pa_scan_issue
   // ==========================================================================
   // Each half offers its tiles from a two-entry queue and picks a new tile
   // only while its second entry is free at the start of the clock, so
-  // tile_ready drives nothing but the queue, the recent list and the count.
-  localparam int unsigned QueueDepth = 2;
+  // tile_ready drives nothing but the port, the queue, the recent list, the
+  // retry state and the counts.
+  logic     [    TILE_X_W-1:0]                  t_tx0;
+  logic     [    TILE_Y_W-1:0]                  t_ty0;
+  mask_t                                        t_mask;
+  mask_t                                        t_taken;
+  probe_t                                       t_probe;
+  logic     [CACHE_HALVES-1:0]                  accept;
+  logic     [CACHE_HALVES-1:0]                  walk_accept;
+  logic     [CACHE_HALVES-1:0]                  retry_accept;
+  logic     [CACHE_HALVES-1:0]                  retry_lost;
+  logic     [CACHE_HALVES-1:0]                  pick;
+  logic     [CACHE_HALVES-1:0]                  pick_dup;
+  tile_t    [CACHE_HALVES-1:0]                  pick_tile;
+  request_t [CACHE_HALVES-1:0][ QueueDepth-1:0] queue;
+  logic     [CACHE_HALVES-1:0][ QueueDepth-1:0] queue_valid;
+  tile_t    [CACHE_HALVES-1:0][RecentDepth-1:0] recent;
+  logic     [CACHE_HALVES-1:0][RecentDepth-1:0] recent_valid;
+  logic     [CACHE_HALVES-1:0][    RecentW-1:0] recent_ptr;
 
-  logic  [    TILE_X_W-1:0]                  t_tx0;
-  logic  [    TILE_Y_W-1:0]                  t_ty0;
-  mask_t                                     t_mask;
-  mask_t                                     t_taken;
-  logic  [CACHE_HALVES-1:0]                  accept;
-  logic  [CACHE_HALVES-1:0]                  pick;
-  logic  [CACHE_HALVES-1:0]                  pick_dup;
-  tile_t [CACHE_HALVES-1:0]                  pick_tile;
-  tile_t [CACHE_HALVES-1:0][ QueueDepth-1:0] queue;
-  logic  [CACHE_HALVES-1:0][ QueueDepth-1:0] queue_valid;
-  tile_t [CACHE_HALVES-1:0][RecentDepth-1:0] recent;
-  logic  [CACHE_HALVES-1:0][RecentDepth-1:0] recent_valid;
-  logic  [CACHE_HALVES-1:0][    RecentW-1:0] recent_ptr;
+  // Port and buffer state read only by the bound checker
+  // verilator lint_off UNUSEDSIGNAL
+  logic     [CACHE_HALVES-1:0]                  offer_retry;
+  logic     [CACHE_HALVES-1:0][    OUT_Y_W-1:0] offer_y;
+  logic     [CACHE_HALVES-1:0][    PROBE_W-1:0] offer_k;
+  logic     [CACHE_HALVES-1:0][RetryCountW-1:0] retry_fill;
+  // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
     t_taken = '0;
@@ -200,7 +261,6 @@ module pa_scan_issue
       logic              found;
       logic  [CandW-1:0] index;
       mask_t             half_mask;
-      accept[h] = queue_valid[h][0] && pref.tile_ready[h] && live;
       for (int n = 0; n < Cands; n++) begin
         half_mask[n] = t_mask[n] && ((t_tx0[0] ^ 1'(n % Cols)) == 1'(h));
       end
@@ -217,7 +277,7 @@ module pa_scan_issue
       pick_tile[h].ty = t_ty0 + TILE_Y_W'(index[CandW-1:ColW]);
       pick_dup[h] = 1'b0;
       for (int q = 0; q < QueueDepth; q++) begin
-        if (queue_valid[h][q] && queue[h][q] == pick_tile[h]) begin
+        if (queue_valid[h][q] && queue[h][q].tile == pick_tile[h]) begin
           pick_dup[h] = 1'b1;
         end
       end
@@ -246,15 +306,20 @@ module pa_scan_issue
 
   always_ff @(posedge clk) begin
     if (s_move) begin
-      t_tx0 <= s_tx0;
-      t_ty0 <= s_ty0;
+      t_tx0   <= s_tx0;
+      t_ty0   <= s_ty0;
+      t_probe <= s_probe;
     end
   end
 
   for (genvar h = 0; h < CACHE_HALVES; h++) begin : g_half
-    logic                   push;
-    tile_t [QueueDepth-1:0] queue_next;
-    logic  [QueueDepth-1:0] valid_next;
+
+    // ========================================================================
+    // Walk queue
+    // ========================================================================
+    logic                      push;
+    request_t [QueueDepth-1:0] queue_next;
+    logic     [QueueDepth-1:0] valid_next;
 
     assign push = pick[h] && !pick_dup[h];
 
@@ -262,16 +327,16 @@ module pa_scan_issue
     always_comb begin
       queue_next = queue[h];
       valid_next = queue_valid[h];
-      if (accept[h]) begin
+      if (walk_accept[h]) begin
         queue_next[0] = queue[h][1];
         valid_next    = {1'b0, queue_valid[h][1]};
       end
       if (push) begin
         if (valid_next[0]) begin
-          queue_next[1] = pick_tile[h];
+          queue_next[1] = '{tile: pick_tile[h], probe: t_probe};
           valid_next[1] = 1'b1;
         end else begin
-          queue_next[0] = pick_tile[h];
+          queue_next[0] = '{tile: pick_tile[h], probe: t_probe};
           valid_next[0] = 1'b1;
         end
       end
@@ -284,7 +349,7 @@ module pa_scan_issue
         recent_ptr[h]   <= '0;
       end else begin
         queue_valid[h] <= valid_next;
-        if (accept[h]) begin
+        if (walk_accept[h]) begin
           recent_valid[h][recent_ptr[h]] <= 1'b1;
           recent_ptr[h]                  <= recent_ptr[h] + 1'b1;
         end
@@ -293,21 +358,218 @@ module pa_scan_issue
 
     always_ff @(posedge clk) begin
       queue[h] <= queue_next;
-      if (accept[h]) begin
-        recent[h][recent_ptr[h]] <= queue[h][0];
+      if (walk_accept[h]) begin
+        recent[h][recent_ptr[h]] <= queue[h][0].tile;
       end
     end
 
-    assign pref.tile_valid[h] = queue_valid[h][0] && live;
-    assign pref.tile_tx[h]    = queue[h][0].tx;
-    assign pref.tile_ty[h]    = queue[h][0].ty;
-  end
+    // ========================================================================
+    // Tile port
+    // ========================================================================
+    // A retry takes the port only when no request is left on it at the end
+    // of the clock, so it goes ahead of the walk's next request and never
+    // displaces one already offered.
+    logic     retry_on;
+    tile_t    retry_tile;
+    probe_t   retry_probe;
+    logic     port_free;
+    logic     retry_load;
+    request_t retry_pick;
 
-  // The generator does not offer dropped prefetches again.
-  // verilator lint_off UNUSEDSIGNAL
-  logic drop_unused;
-  assign drop_unused = ^{pref.tile_drop, pref.drop_tx, pref.drop_ty};
-  // verilator lint_on UNUSEDSIGNAL
+    assign pref.tile_valid[h] = live && (retry_on || queue_valid[h][0]);
+    assign pref.tile_tx[h]    = retry_on ? retry_tile.tx : queue[h][0].tile.tx;
+    assign pref.tile_ty[h]    = retry_on ? retry_tile.ty : queue[h][0].tile.ty;
+    assign accept[h]          = pref.tile_valid[h] && pref.tile_ready[h];
+    assign walk_accept[h]     = accept[h] && !retry_on;
+    assign retry_accept[h]    = accept[h] && retry_on;
+    assign port_free          = !pref.tile_valid[h] || accept[h];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || clear) begin
+        retry_on <= 1'b0;
+      end else if (retry_load) begin
+        retry_on <= 1'b1;
+      end else if (retry_accept[h]) begin
+        retry_on <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (retry_load) begin
+        retry_tile  <= retry_pick.tile;
+        retry_probe <= retry_pick.probe;
+      end
+    end
+
+    assign offer_retry[h] = retry_on;
+    assign offer_y[h]     = retry_on ? retry_probe.y : queue[h][0].probe.y;
+    assign offer_k[h]     = retry_on ? retry_probe.k : queue[h][0].probe.k;
+
+    // ========================================================================
+    // Accepted lookups
+    // ========================================================================
+    // The directory reports drops in the order in which it accepted the
+    // lookups and within the last SentDepth of them, so a report belongs to
+    // the oldest remembered lookup of its tile, and every older one has
+    // completed without a drop. Entry 0 is the newest.
+    sent_t [SentDepth-1:0] sent;
+    logic  [SentDepth-1:0] sent_valid;
+    logic  [SentDepth-1:0] sent_match;
+    logic  [SentDepth-1:0] sent_keep;
+    logic  [    SentW-1:0] match_index;
+    logic                  report_valid;
+    tile_t                 report_tile;
+    seq_t                  report_pin;
+    logic                  report_hit;
+    sent_t                 report_sent;
+    sent_t                 accepted;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || clear) begin
+        report_valid <= 1'b0;
+      end else begin
+        report_valid <= pref.tile_drop[h];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (pref.tile_drop[h]) begin
+        report_tile <= '{tx: pref.drop_tx[h], ty: pref.drop_ty[h]};
+        report_pin  <= pref.drop_seq[h];
+      end
+    end
+
+    always_comb begin
+      match_index = '0;
+      for (int e = 0; e < SentDepth; e++) begin
+        sent_match[e] = report_valid && sent_valid[e] && (sent[e].tile == report_tile);
+        if (sent_match[e]) begin
+          match_index = SentW'(e);
+        end
+      end
+      report_hit  = sent_match != '0;
+      report_sent = sent[match_index];
+      sent_keep   = sent_valid;
+      if (report_hit) begin
+        sent_keep = sent_valid & ((SentDepth'(1) << match_index) - 1'b1);
+      end
+    end
+
+    // A lookup taken while the walk moves is already stale
+    always_comb begin
+      if (retry_on) begin
+        accepted = '{tile: retry_tile, probe: retry_probe, retry: 1'b1, stale: walk_moved};
+      end else begin
+        accepted = '{
+            tile: queue[h][0].tile,
+            probe: queue[h][0].probe,
+            retry: 1'b0,
+            stale: walk_moved
+        };
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || clear) begin
+        sent_valid <= '0;
+      end else if (accept[h]) begin
+        sent_valid <= {sent_keep[SentDepth-2:0], 1'b1};
+      end else begin
+        sent_valid <= sent_keep;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (accept[h]) begin
+        sent[0] <= accepted;
+        for (int e = 1; e < SentDepth; e++) begin
+          sent[e]       <= sent[e-1];
+          sent[e].stale <= sent[e-1].stale || walk_moved;
+        end
+      end else if (walk_moved) begin
+        for (int e = 0; e < SentDepth; e++) begin
+          sent[e].stale <= 1'b1;
+        end
+      end
+    end
+
+    // ========================================================================
+    // Retry buffer
+    // ========================================================================
+    // Entry 0 is the oldest. Entries that demand has reached and the one
+    // moved to the port leave, the rest close up, and an accepted report is
+    // then appended behind them.
+    retry_t [ RetryDepth-1:0] retry;
+    retry_t [ RetryDepth-1:0] retry_next;
+    logic   [RetryCountW-1:0] retry_count;
+    logic   [RetryCountW-1:0] count_next;
+    logic   [ RetryDepth-1:0] retry_valid;
+    logic   [ RetryDepth-1:0] retry_gone;
+    logic   [ RetryDepth-1:0] retry_due;
+    logic   [ RetryDepth-1:0] retry_sel;
+    logic                     report_reached;
+    logic                     insert;
+
+    assign report_reached = reached(report_sent.probe, reach_line, reach_x);
+    assign insert = report_hit && !report_sent.retry && !report_sent.stale && !report_reached
+        && !walk_moved && !clear;
+
+    always_comb begin
+      for (int e = 0; e < RetryDepth; e++) begin
+        retry_valid[e] = RetryCountW'(e) < retry_count;
+        retry_gone[e]  = retry_valid[e] && reached(retry[e].probe, reach_line, reach_x);
+        retry_due[e]   = retry_valid[e] && !retry_gone[e] && (retired > retry[e].pin);
+      end
+      retry_sel  = retry_due & ~(retry_due - 1'b1);
+      retry_load = live && !walk_moved && port_free && (retry_due != '0);
+      retry_pick = '0;
+      for (int e = 0; e < RetryDepth; e++) begin
+        if (retry_sel[e]) begin
+          retry_pick = '{tile: retry[e].tile, probe: retry[e].probe};
+        end
+      end
+
+      retry_next = retry;
+      count_next = '0;
+      for (int e = 0; e < RetryDepth; e++) begin
+        if (retry_valid[e] && !retry_gone[e] && !(retry_load && retry_sel[e])) begin
+          retry_next[RetryIndexW'(count_next)] = retry[e];
+          count_next = count_next + 1'b1;
+        end
+      end
+
+      retry_lost[h] = 1'b0;
+      if (insert) begin
+        if (count_next == RetryCountW'(RetryDepth)) begin
+          retry_lost[h] = 1'b1;
+          for (int e = 0; e < RetryDepth - 1; e++) begin
+            retry_next[e] = retry_next[e+1];
+          end
+          count_next = count_next - 1'b1;
+        end
+        retry_next[RetryIndexW'(count_next)] = '{
+            tile: report_sent.tile,
+            probe: report_sent.probe,
+            pin: report_pin
+        };
+        count_next = count_next + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || clear || walk_moved) begin
+        retry_count <= '0;
+      end else begin
+        retry_count <= count_next;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      retry <= retry_next;
+    end
+
+    assign retry_fill[h] = retry_count;
+  end
 
   // ==========================================================================
   // Counters
@@ -369,13 +631,17 @@ module pa_scan_issue
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      backlog          <= '0;
-      cnt_pf_duplicate <= '0;
-      cnt_pf_lookup    <= '0;
+      backlog           <= '0;
+      cnt_pf_duplicate  <= '0;
+      cnt_pf_lookup     <= '0;
+      cnt_pf_retry      <= '0;
+      cnt_pf_retry_lost <= '0;
     end else begin
-      backlog          <= backlog_sum - dup_out;
-      cnt_pf_duplicate <= CNT_INC_W'(dup_out);
-      cnt_pf_lookup    <= CNT_INC_W'(accept[0]) + CNT_INC_W'(accept[1]);
+      backlog           <= backlog_sum - dup_out;
+      cnt_pf_duplicate  <= CNT_INC_W'(dup_out);
+      cnt_pf_lookup     <= CNT_INC_W'(accept[0]) + CNT_INC_W'(accept[1]);
+      cnt_pf_retry      <= CNT_INC_W'(retry_accept[0]) + CNT_INC_W'(retry_accept[1]);
+      cnt_pf_retry_lost <= CNT_INC_W'(retry_lost[0]) + CNT_INC_W'(retry_lost[1]);
     end
   end
 

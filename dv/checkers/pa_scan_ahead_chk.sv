@@ -1,38 +1,49 @@
 // ============================================================================
-// pa_scan_ahead_chk.sv : prefetch lead, cap and request checks
+// pa_scan_ahead_chk.sv : prefetch lead, cap, request and retry checks
 // ============================================================================
 
 module pa_scan_ahead_chk
   import pa_pkg::*;
 #(
-    parameter int unsigned PROBE_W = 9,
-    parameter int unsigned COUNT_W = 11
+    parameter int unsigned PROBE_W     = 9,
+    parameter int unsigned COUNT_W     = 11,
+    parameter int unsigned RETRY_DEPTH = 4,
+    parameter int unsigned SENT_DEPTH  = 8,
+    parameter int unsigned FILL_W      = $clog2(RETRY_DEPTH + 1)
 ) (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  flush,
-    input logic                                  run,
-    input logic                                  abort,
-    input logic [    OUT_QX_W-1:0]               hact,
-    input logic [   PF_LEAD_W-1:0]               lead,
-    input logic                                  issue_probe,
-    input logic [     OUT_Y_W-1:0]               walk_y,
-    input logic [     PROBE_W-1:0]               walk_k,
-    input logic                                  demand_fire,
-    input logic [     OUT_Y_W-1:0]               demand_line,
-    input logic [    OUT_QX_W-1:0]               demand_qx,
-    input logic [CACHE_HALVES-1:0]               tile_valid,
-    input logic [CACHE_HALVES-1:0]               tile_ready,
-    input logic [CACHE_HALVES-1:0][TILE_X_W-1:0] tile_tx,
-    input logic [CACHE_HALVES-1:0][TILE_Y_W-1:0] tile_ty,
-    input logic [CACHE_HALVES-1:0]               tile_drop,
-    input logic [CACHE_HALVES-1:0][TILE_X_W-1:0] drop_tx,
-    input logic                                  hdr_valid,
-    input logic                                  hdr_ready,
-    input logic [    TILE_X_W-1:0]               hdr_tx,
-    input logic [    TILE_Y_W-1:0]               hdr_ty,
-    input logic [     COUNT_W-1:0]               pf_count,
-    input logic                                  demand_seen
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    flush,
+    input logic                                    run,
+    input logic                                    abort,
+    input logic [    OUT_QX_W-1:0]                 hact,
+    input logic [   PF_LEAD_W-1:0]                 lead,
+    input logic                                    issue_probe,
+    input logic [     OUT_Y_W-1:0]                 walk_y,
+    input logic [     PROBE_W-1:0]                 walk_k,
+    input logic                                    demand_fire,
+    input logic [     OUT_Y_W-1:0]                 demand_line,
+    input logic [    OUT_QX_W-1:0]                 demand_qx,
+    input logic [CACHE_HALVES-1:0]                 tile_valid,
+    input logic [CACHE_HALVES-1:0]                 tile_ready,
+    input logic [CACHE_HALVES-1:0][  TILE_X_W-1:0] tile_tx,
+    input logic [CACHE_HALVES-1:0][  TILE_Y_W-1:0] tile_ty,
+    input logic [CACHE_HALVES-1:0]                 tile_drop,
+    input logic [CACHE_HALVES-1:0][  TILE_X_W-1:0] drop_tx,
+    input logic [CACHE_HALVES-1:0][  TILE_Y_W-1:0] drop_ty,
+    input logic [CACHE_HALVES-1:0][QUAD_SEQ_W-1:0] drop_seq,
+    input logic [CACHE_HALVES-1:0]                 offer_retry,
+    input logic [CACHE_HALVES-1:0][   OUT_Y_W-1:0] offer_y,
+    input logic [CACHE_HALVES-1:0][   PROBE_W-1:0] offer_k,
+    input logic [CACHE_HALVES-1:0][    FILL_W-1:0] retry_fill,
+    input logic                                    walk_moved,
+    input logic [  QUAD_SEQ_W-1:0]                 retired,
+    input logic                                    hdr_valid,
+    input logic                                    hdr_ready,
+    input logic [    TILE_X_W-1:0]                 hdr_tx,
+    input logic [    TILE_Y_W-1:0]                 hdr_ty,
+    input logic [     COUNT_W-1:0]                 pf_count,
+    input logic                                    demand_seen
 );
 
   localparam int unsigned SecColW = TILE_X_W - $clog2(HDR_BLOCK_COLS);
@@ -191,5 +202,198 @@ module pa_scan_ahead_chk
 
   c_at_cap :
   cover property (@(posedge clk) disable iff (!rst_n) tile_valid != '0 && int'(pf_count) >= cap);
+
+  // ==========================================================================
+  // Retries
+  // ==========================================================================
+  // Drop reports are matched to the last SENT_DEPTH accepted lookups of
+  // their half in acceptance order. A report of a walk lookup accepted since the last
+  // flush, abort, restart or skip grants one retry of its tile, which may be
+  // offered once the retire count has passed the reported pin and while
+  // demand has not reached the probe. The walk itself can request a tile
+  // again once it has left the recent filter, so a tile is bounded by one
+  // retry for each walk request, which is two offers for a tile that the
+  // walk requests once.
+  typedef struct {
+    int     tile;
+    longint offset;
+    bit     retry;
+    int     epoch;
+  } sent_t;
+
+  typedef struct {
+    int     tile;
+    longint offset;
+    longint pin;
+  } grant_t;
+
+  sent_t  sent            [CACHE_HALVES] [$];
+  grant_t grants          [CACHE_HALVES] [$];
+  int     walk_takes      [CACHE_HALVES] [int];
+  int     retry_takes     [CACHE_HALVES] [int];
+  int     epoch;
+  bit     retry_waiting   [CACHE_HALVES];
+  longint past_demand_pos;
+  longint retired_1;
+  longint retired_2;
+
+  function automatic int tile_key(int tx, int ty);
+    return ty * (2 ** TILE_X_W) + tx;
+  endfunction
+
+  function automatic longint probe_offset(int y, int k);
+    return longint'(y) * line_pixels + longint'(k) * 8;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    past_demand_pos <= demand_pos;
+    retired_2       <= retired_1;
+    retired_1       <= longint'(retired);
+    if (!rst_n || flush || abort) begin
+      for (int h = 0; h < CACHE_HALVES; h++) begin
+        sent[h].delete();
+        grants[h].delete();
+        walk_takes[h].delete();
+        retry_takes[h].delete();
+        retry_waiting[h] <= 1'b0;
+      end
+      epoch <= epoch + 1;
+    end else begin
+      for (int h = 0; h < CACHE_HALVES; h++) begin
+        int key;
+        key = tile_key(int'(tile_tx[h]), int'(tile_ty[h]));
+
+        // Report of a drop
+        if (tile_drop[h]) begin
+          int drop_key;
+          int found;
+          drop_key = tile_key(int'(drop_tx[h]), int'(drop_ty[h]));
+          found = -1;
+          foreach (sent[h][e]) begin
+            if (found < 0 && sent[h][e].tile == drop_key) found = e;
+          end
+          if (found >= 0) begin
+            if (!sent[h][found].retry && sent[h][found].epoch == epoch && !walk_moved) begin
+              grants[h].push_back('{drop_key, sent[h][found].offset, longint'(drop_seq[h])});
+            end
+            for (int e = 0; e <= found; e++) void'(sent[h].pop_front());
+          end
+        end
+
+        // New retry on the port
+        if (offer_retry[h] && !retry_waiting[h]) begin
+          int     match;
+          longint offset;
+          match  = -1;
+          offset = probe_offset(int'(offer_y[h]), int'(offer_k[h]));
+          foreach (grants[h][g]) begin
+            if (match < 0 && grants[h][g].tile == key) match = g;
+          end
+          a_retry_granted :
+          assert (match >= 0)
+          else
+            $error(
+                "pa_scan_ahead: retry of (%0d, %0d) on half %0d without a report since the last clear",
+                tile_tx[h],
+                tile_ty[h],
+                h
+            );
+          retry_takes[h][key] = retry_takes[h].exists(key) ? retry_takes[h][key] + 1 : 1;
+          a_retry_once :
+          assert (walk_takes[h].exists(key) && retry_takes[h][key] <= walk_takes[h][key])
+          else
+            $error(
+                "pa_scan_ahead: tile (%0d, %0d) retried more often than the walk requested it",
+                tile_tx[h],
+                tile_ty[h]
+            );
+          if (match >= 0) begin
+            a_retry_probe :
+            assert (grants[h][match].offset == offset)
+            else
+              $error(
+                  "pa_scan_ahead: retry of tile (%0d, %0d) carries probe offset %0d, its lookup %0d",
+                  tile_tx[h],
+                  tile_ty[h],
+                  offset,
+                  grants[h][match].offset
+              );
+            a_retry_due :
+            assert (retired_2 > grants[h][match].pin)
+            else
+              $error(
+                  "pa_scan_ahead: retry of tile (%0d, %0d) offered with retire count %0d, pin %0d",
+                  tile_tx[h],
+                  tile_ty[h],
+                  retired_2,
+                  grants[h][match].pin
+              );
+            a_retry_ahead :
+            assert (grants[h][match].offset > past_demand_pos)
+            else
+              $error(
+                  "pa_scan_ahead: retry of tile (%0d, %0d) offered with demand at %0d, probe at %0d",
+                  tile_tx[h],
+                  tile_ty[h],
+                  past_demand_pos,
+                  grants[h][match].offset
+              );
+            grants[h].delete(match);
+          end
+        end
+
+        // Accepted lookups
+        if (tile_valid[h] && tile_ready[h]) begin
+          sent[h].push_back('{key, probe_offset(int'(offer_y[h]), int'(offer_k[h])), offer_retry[h],
+                            epoch});
+          if (sent[h].size() > SENT_DEPTH) void'(sent[h].pop_front());
+          if (!offer_retry[h]) begin
+            walk_takes[h][key] = walk_takes[h].exists(key) ? walk_takes[h][key] + 1 : 1;
+          end
+        end
+        retry_waiting[h] <= offer_retry[h] && !(tile_valid[h] && tile_ready[h]);
+        if (walk_moved) begin
+          grants[h].delete();
+          walk_takes[h].delete();
+          retry_takes[h].delete();
+        end
+      end
+      if (walk_moved) epoch <= epoch + 1;
+    end
+  end
+
+  for (genvar h = 0; h < CACHE_HALVES; h++) begin : g_retry
+    a_retry_fill :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(retry_fill[h]) <= RETRY_DEPTH)
+    else $error("pa_scan_ahead: %0d entries in the retry buffer of half %0d", retry_fill[h], h);
+
+    a_retry_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tile_valid[h] && offer_retry[h] && !tile_ready[h] |=> flush || abort || !run
+        || (tile_valid[h] && offer_retry[h] && $stable(
+        tile_tx[h]
+    ) && $stable(
+        tile_ty[h]
+    ) && $stable(
+        offer_y[h]
+    ) && $stable(
+        offer_k[h]
+    )))
+    else $error("pa_scan_ahead: retry of half %0d changed before it was taken", h);
+
+    a_retry_clear :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        flush || abort || walk_moved |=> !offer_retry[h] || $past(
+        offer_retry[h]
+    ))
+    else $error("pa_scan_ahead: retry of half %0d put on the port after a clear", h);
+
+    c_retry :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        tile_valid[h] && tile_ready[h] && offer_retry[h]);
+
+    c_retry_full :
+    cover property (@(posedge clk) disable iff (!rst_n) 32'(retry_fill[h]) == RETRY_DEPTH);
+  end
 
 endmodule

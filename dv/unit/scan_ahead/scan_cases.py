@@ -39,7 +39,8 @@ def scenario(name, poses, **options):
     case.update(name=name, poses=poses, lead=4, border=0, mesh=None, lines=[256],
                 initial=[0], leads=None, commits=[], stalls=[], jumps=[], aborts=[], resets=[],
                 ready=75, hdr_ready=85, demand=74,
-                cap=(5, 20, 200), steady=0, seed=1)
+                cap=(5, 20, 200), steady=0, seed=1,
+                drop=0, drop_again=0, retire_lag=64, retry_bound=0, cleared_by=0)
     case.update(options)
     if case['leads'] is None:
         case['leads'] = [case['lead']] * len(case['lines'])
@@ -91,6 +92,24 @@ SCENARIOS = [
                       (0, 317, 0, 170, 800)],
              seed=25),
     scenario('drops', [ROLL_P10], lines=[320], drop=10, seed=26),
+    # The smallest lead of at least 2,048 pixels at this width. Every retry
+    # must take the port within the bound after its pin retires.
+    scenario('drops_lead3', [ROLL_P10], lead=3, lines=[320], drop=10, retire_lag=128,
+             retry_bound=48, cap=(0, 0, 0), seed=27),
+    # A directory stall lets demand pass the walk, so reports arrive for
+    # probes that demand has already reached while the buffer is full
+    scenario('drops_twice', [warp(-10.0, 0.8)], lines=[256], stalls=[(0, 120, 2500)], drop=30,
+             drop_again=30, retire_lag=480, seed=28),
+    scenario('drops_end', [ROLL_P10, warp(-7.0, 1.1, shift=(12.0, -20.0))], lines=[200, 120],
+             initial=[0, 1], stalls=[(0, 199, 3000)], drop=15, retire_lag=400, cleared_by=1,
+             seed=29),
+    scenario('drops_abort', [ROLL_P10, warp(-10.0, 1.3)], lines=[200, 160], initial=[0, 1],
+             stalls=[(0, 148, 1500)], aborts=[(0, 150, 2000)], drop=15, retire_lag=400,
+             cleared_by=2, seed=30),
+    scenario('drops_commit', [warp(), warp(10.0, 1.0, shift=(0.0, 80.0)), warp(-6.0, 0.9),
+                              warp(4.0, 1.2, shift=(-30.0, -40.0))],
+             lines=[320], commits=[(0, 93, 1), (0, 172, 2), (0, 221, 3), (0, 254, 0)], lead=8,
+             drop=15, retire_lag=400, cleared_by=3, seed=31),
     scenario('wide', [warp(10.0, 0.8, shift=(0.0, 500.0))],
              src=(3072, 3072), hact=768, vact=3072, line_clocks=1075, blank=6, lines=[24],
              seed=17, **STEADY),
@@ -206,8 +225,10 @@ def write_case(case, directory):
         handle.write('cap %d %d %d\n' % case['cap'])
         handle.write('steady %d\n' % case['steady'])
         handle.write('demand %d\n' % case['demand'])
-        if case.get('drop'):
-            handle.write('drop %d\n' % case['drop'])
+        if case['drop']:
+            handle.write('drop %d %d\n' % (case['drop'], case['drop_again']))
+            handle.write('retire %d %d %d\n' % (case['retire_lag'], case['retry_bound'],
+                                                 case['cleared_by']))
         handle.write('seed %d\n' % case['seed'])
         handle.write('need_lines %d\n' % line_count)
         for index, pose in enumerate(poses):
@@ -273,10 +294,12 @@ def main(argv=None):
     parser = argparse.ArgumentParser(description='scan-ahead scenarios and footprints')
     parser.add_argument('--out', required=True)
     parser.add_argument('--only', default='')
+    parser.add_argument('--skip', default='')
     parser.add_argument('--jobs', type=int, default=2)
     arguments = parser.parse_args(argv)
     selected = [case for case in SCENARIOS
-                if not arguments.only or case['name'] in arguments.only.split(',')]
+                if (not arguments.only or case['name'] in arguments.only.split(','))
+                and case['name'] not in arguments.skip.split(',')]
     if not selected:
         print('scan_cases: no scenario matches %r' % arguments.only)
         return 1

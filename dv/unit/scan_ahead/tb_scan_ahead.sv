@@ -37,6 +37,7 @@ module tb_scan_ahead;
   pa_mesh_if mesh_if ();
   pa_quad_if demand_if ();
   pa_pref_if pref_if ();
+  pa_retire_if retire_if ();
 
   logic      [   SLICE_W-1:0] slices_latched;
   eye_cfg_t                   cfg;
@@ -49,25 +50,30 @@ module tb_scan_ahead;
   logic      [MESH_IDX_W-1:0] mesh_release;
   logic      [ CNT_INC_W-1:0] cnt_pf_lookup;
   logic      [ CNT_INC_W-1:0] cnt_pf_duplicate;
+  logic      [ CNT_INC_W-1:0] cnt_pf_retry;
+  logic      [ CNT_INC_W-1:0] cnt_pf_retry_lost;
 
   pa_scan_ahead dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .frame           (frame_if),
-      .slices_latched  (slices_latched),
-      .cfg             (cfg),
-      .disp            (disp),
-      .slice_latch     (slice_latch),
-      .latch_slice     (latch_slice),
-      .pose            (pose),
-      .pose_committed  (pose_committed),
-      .pose_commit     (pose_commit),
-      .mesh            (mesh_if),
-      .mesh_release    (mesh_release),
-      .demand          (demand_if),
-      .pref            (pref_if),
-      .cnt_pf_lookup   (cnt_pf_lookup),
-      .cnt_pf_duplicate(cnt_pf_duplicate)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .frame            (frame_if),
+      .slices_latched   (slices_latched),
+      .cfg              (cfg),
+      .disp             (disp),
+      .slice_latch      (slice_latch),
+      .latch_slice      (latch_slice),
+      .pose             (pose),
+      .pose_committed   (pose_committed),
+      .pose_commit      (pose_commit),
+      .mesh             (mesh_if),
+      .mesh_release     (mesh_release),
+      .demand           (demand_if),
+      .retire           (retire_if),
+      .pref             (pref_if),
+      .cnt_pf_lookup    (cnt_pf_lookup),
+      .cnt_pf_duplicate (cnt_pf_duplicate),
+      .cnt_pf_retry     (cnt_pf_retry),
+      .cnt_pf_retry_lost(cnt_pf_retry_lost)
   );
 
   assign frame_if.slices_latched = slices_latched;
@@ -78,6 +84,7 @@ module tb_scan_ahead;
   assign mesh_if.coord_rd_row    = '0;
   assign mesh_if.coord_rd_col    = '0;
   assign mesh_if.coord_release   = mesh_release;
+  assign retire_if.issued        = '0;
 
   // ==========================================================================
   // Scenario description
@@ -122,18 +129,22 @@ module tb_scan_ahead;
   int          steady;
   int          demand_pct;
   int          drop_pct;
+  int          drop_again_pct;
+  int          retire_lag;
+  int          retry_bound;
+  int          cleared_by;
   int          case_seed;
   int          need_lines;
   int          num_poses;
-  homography_t pose_list    [  MaxPoses];
-  int          frame_lines  [         $];
-  int          frame_pose   [         $];
-  int          frame_lead   [         $];
-  event_t      reset_events [         $];
-  event_t      commit_events[         $];
-  event_t      stall_events [         $];
-  jump_t       jump_events  [         $];
-  event_t      abort_events [         $];
+  homography_t pose_list      [  MaxPoses];
+  int          frame_lines    [         $];
+  int          frame_pose     [         $];
+  int          frame_lead     [         $];
+  event_t      reset_events   [         $];
+  event_t      commit_events  [         $];
+  event_t      stall_events   [         $];
+  jump_t       jump_events    [         $];
+  event_t      abort_events   [         $];
 
   // Derived geometry
   int          width;
@@ -143,10 +154,10 @@ module tb_scan_ahead;
   longint      lead_pix;
 
   // Mesh and demand footprint of every pose from the reference model
-  mesh_vert_t  verts        [MESH_VERTS] [MESH_VERTS];
-  int          need_start   [  MaxPoses] [        ];
-  int          need_x       [  MaxPoses] [         $];
-  int          need_tile    [  MaxPoses] [         $];
+  mesh_vert_t  verts          [MESH_VERTS] [MESH_VERTS];
+  int          need_start     [  MaxPoses] [        ];
+  int          need_x         [  MaxPoses] [         $];
+  int          need_tile      [  MaxPoses] [         $];
 
   // ==========================================================================
   // Probe boxes
@@ -426,35 +437,99 @@ module tb_scan_ahead;
   longint  dups_frame;
 
   // Directory drops: the first acceptance of a chosen tile is reported back
-  // as dropped, and only a later acceptance counts as its request
+  // as dropped, and only a later acceptance counts as its request. A retry
+  // can be dropped again.
   typedef struct {
     longint due;
     int     half;
     int     tx;
     int     ty;
+    bit     hold;
   } drop_t;
 
-  drop_t   drop_line        [$];
-  bit      dropped_once     [ ];
-  longint  drops;
-  int      prev_hits;
-  longint  headers;
-  longint  headers_frame;
-  longint  outside;
-  longint  behind_in_stall;
-  longint  behind_outside;
-  longint  cover_checked;
-  longint  cover_missed;
-  longint  cover_excluded;
-  longint  probe_checked;
-  longint  probe_missed;
-  longint  margin_min;
-  longint  margin_short;
-  real     walk_rate;
-  real     demand_rate;
-  real     walk_rate_min;
-  real     demand_rate_max;
-  bit      rate_measured;
+  drop_t  drop_line   [ $];
+  bit     dropped_once[];
+  longint drops;
+  longint drops_frame;
+
+  // Retry buffer of each half, modelled clock by clock from the rules of the
+  // specification. The port must show exactly the retry that the model puts
+  // on it.
+  localparam int unsigned RetryDepth = 4;
+  localparam int unsigned SentDepth = 8;
+  localparam int unsigned NearCommitQuads = 48;
+  localparam int unsigned HeldQuads = 16;
+
+  // Why a dropped tile was left to the demand path
+  typedef enum int {
+    LEFT_NONE,
+    LEFT_TWICE,
+    LEFT_REACHED,
+    LEFT_LOST,
+    LEFT_CLEARED
+  } left_e;
+
+  typedef struct {
+    int     tx;
+    int     ty;
+    longint offset;
+    bit     retry;
+    bit     stale;
+  } sent_t;
+
+  typedef struct {
+    int     tx;
+    int     ty;
+    longint offset;
+    longint pin;
+    longint due;
+  } entry_t;
+
+  sent_t  model_sent      [CACHE_HALVES] [$];
+  entry_t model_buffer    [CACHE_HALVES] [$];
+  bit     model_on        [CACHE_HALVES];
+  entry_t model_port      [CACHE_HALVES];
+  bit     report_valid    [CACHE_HALVES];
+  int     report_tx       [CACHE_HALVES];
+  int     report_ty       [CACHE_HALVES];
+  longint report_pin      [CACHE_HALVES];
+  bit     retry_now       [CACHE_HALVES];
+  longint retire_count;
+  longint retire_prev;
+  int     prev_retry_hits;
+  int     prev_lost;
+  left_e  tile_left       [          ];
+  longint retries_offered;
+  longint retries_taken;
+  longint retries_lost;
+  longint retries_reached;
+  longint retries_late;
+  longint retries_cleared;
+  longint stale_reports;
+  longint cleared_cause   [         1:3];
+  bit     left_counted    [          ];
+  longint retries_twice;
+  longint retry_delay_max;
+  longint cover_left;
+  longint probe_left;
+  int     prev_hits;
+  longint headers;
+  longint headers_frame;
+  longint outside;
+  longint behind_in_stall;
+  longint behind_outside;
+  longint cover_checked;
+  longint cover_missed;
+  longint cover_excluded;
+  longint probe_checked;
+  longint probe_missed;
+  longint margin_min;
+  longint margin_short;
+  real    walk_rate;
+  real    demand_rate;
+  real    walk_rate_min;
+  real    demand_rate_max;
+  bit     rate_measured;
 
   // ==========================================================================
   // Reporting
@@ -574,6 +649,11 @@ module tb_scan_ahead;
         if (!ok && y > 0 && !(has_epoch && epoch.restart_line == y)) begin
           ok = in_grown(above, tx, ty);
         end
+        if (!ok && tile_left[idx] != LEFT_NONE) begin
+          ok = 1'b1;
+          if (!left_counted[idx]) probe_left++;
+          left_counted[idx] = 1'b1;
+        end
         if (!ok) begin
           probe_missed++;
           fail($sformatf(
@@ -608,6 +688,11 @@ module tb_scan_ahead;
         continue;
       end
       cover_checked++;
+      if ((tile_time[idx] < 0 || tile_time[idx] >= cycle) && tile_left[idx] != LEFT_NONE) begin
+        if (!left_counted[idx]) cover_left++;
+        left_counted[idx] = 1'b1;
+        continue;
+      end
       if (tile_time[idx] < 0 || tile_time[idx] >= cycle) begin
         cover_missed++;
         fail($sformatf(
@@ -628,6 +713,252 @@ module tb_scan_ahead;
   endfunction
 
   // ==========================================================================
+  // Retry buffer model
+  // ==========================================================================
+  function automatic void leave(int tx, int ty, left_e reason);
+    tile_left[ty*tiles_x+tx] = reason;
+    case (reason)
+      LEFT_REACHED: retries_reached++;
+      LEFT_LOST:    retries_lost++;
+      LEFT_CLEARED: retries_cleared++;
+      default:      ;
+    endcase
+  endfunction
+
+  // Cause 1 is a frame end, 2 an abort and 3 a move of the walk. Entries
+  // emptied at a frame end are not marked, because the next frame has begun.
+  function automatic void model_clear(int cause);
+    for (int h = 0; h < CACHE_HALVES; h++) begin
+      if (cause != 0) cleared_cause[cause] += model_buffer[h].size();
+      if (cause == 1) begin
+        retries_cleared += model_buffer[h].size();
+      end else if (cause != 0) begin
+        foreach (model_buffer[h][e])
+        leave(model_buffer[h][e].tx, model_buffer[h][e].ty, LEFT_CLEARED);
+      end
+      model_sent[h].delete();
+      model_buffer[h].delete();
+      model_on[h] = 1'b0;
+      report_valid[h] = 1'b0;
+    end
+  endfunction
+
+  // The port of each half in this clock, against the model
+  function automatic void retry_port();
+    for (int h = 0; h < CACHE_HALVES; h++) begin
+      retry_now[h] = model_on[h];
+      if (dut.u_issue.offer_retry[h] != model_on[h]) begin
+        fail($sformatf(
+             "half %0d: retry on the port is %0d, the model has %0d",
+             h,
+             dut.u_issue.offer_retry[h],
+             model_on[h]
+             ));
+      end else if (model_on[h] && (int'(pref_if.tile_tx[h]) != model_port[h].tx
+                                   || int'(pref_if.tile_ty[h]) != model_port[h].ty)) begin
+        fail($sformatf(
+             "half %0d: retry of tile (%0d, %0d), the model offers (%0d, %0d)",
+             h,
+             pref_if.tile_tx[h],
+             pref_if.tile_ty[h],
+             model_port[h].tx,
+             model_port[h].ty
+             ));
+      end
+    end
+  endfunction
+
+  // One clock of the buffer: a report registered in the last clock is matched
+  // to its lookup, entries that demand has reached leave, the oldest due entry
+  // takes a free port, and the report joins behind the rest. Demand position
+  // and retire count are those of this clock and the last.
+  function automatic void retry_step(longint d_now);
+    bit moved;
+    bit live;
+    int taken;
+    int lost;
+    moved = dut.jump;
+    live  = frame_if.run && !frame_if.abort;
+    taken = 0;
+    lost  = 0;
+    if (frame_if.abort) begin
+      model_clear(2);
+      prev_retry_hits = 0;
+      prev_lost = 0;
+      return;
+    end
+    for (int h = 0; h < CACHE_HALVES; h++) begin
+      bit     accept;
+      bit     port_free;
+      bit     hit;
+      bit     load;
+      int     found;
+      int     chosen;
+      sent_t  matched;
+      entry_t kept      [$];
+      entry_t loaded;
+      accept = pref_if.tile_valid[h] && pref_if.tile_ready[h];
+
+      // Report against the lookups, oldest first
+      found  = -1;
+      if (report_valid[h]) begin
+        foreach (model_sent[h][e]) begin
+          if (found < 0 && model_sent[h][e].tx == report_tx[h]
+              && model_sent[h][e].ty == report_ty[h]) begin
+            found = e;
+          end
+        end
+      end
+      hit = found >= 0;
+      if (hit) begin
+        matched = model_sent[h][found];
+        for (int e = 0; e <= found; e++) void'(model_sent[h].pop_front());
+      end
+
+      // Entries that demand has reached, and the oldest due one
+      port_free = !pref_if.tile_valid[h] || accept;
+      chosen = -1;
+      foreach (model_buffer[h][e]) begin
+        bit gone;
+        gone = model_buffer[h][e].offset <= d_now;
+        if (!gone && retire_prev > model_buffer[h][e].pin) begin
+          if (model_buffer[h][e].due < 0) model_buffer[h][e].due = cycle;
+          if (chosen < 0 && live && !moved && port_free) chosen = e;
+        end
+        if (gone) begin
+          if (model_buffer[h][e].due >= 0) retries_late++;
+          leave(model_buffer[h][e].tx, model_buffer[h][e].ty, LEFT_REACHED);
+        end else if (e == chosen) begin
+          loaded = model_buffer[h][e];
+        end else begin
+          kept.push_back(model_buffer[h][e]);
+        end
+      end
+      load = chosen >= 0;
+
+      // The report joins the buffer
+      if (hit && !matched.retry) begin
+        if (matched.stale || moved) begin
+          leave(report_tx[h], report_ty[h], LEFT_CLEARED);
+          stale_reports++;
+        end else if (matched.offset <= d_now) begin
+          leave(report_tx[h], report_ty[h], LEFT_REACHED);
+        end else begin
+          if (kept.size() == RetryDepth) begin
+            leave(kept[0].tx, kept[0].ty, LEFT_LOST);
+            void'(kept.pop_front());
+            lost++;
+          end
+          kept.push_back('{report_tx[h], report_ty[h], matched.offset, report_pin[h], -1});
+        end
+      end
+
+      // Lookups taken in this clock
+      if (accept) begin
+        sent_t item;
+        item.tx = int'(pref_if.tile_tx[h]);
+        item.ty = int'(pref_if.tile_ty[h]);
+        item.offset = model_on[h] ? model_port[h].offset
+            : longint'(dut.u_issue.offer_y[h]) * width + 8 * longint'(dut.u_issue.offer_k[h]);
+        item.retry = model_on[h];
+        item.stale = moved;
+        model_sent[h].push_back(item);
+        if (model_sent[h].size() > SentDepth) void'(model_sent[h].pop_front());
+        if (model_on[h]) taken++;
+      end
+      if (moved) begin
+        foreach (model_sent[h][e]) model_sent[h][e].stale = 1'b1;
+        foreach (kept[e]) leave(kept[e].tx, kept[e].ty, LEFT_CLEARED);
+        cleared_cause[3] += kept.size();
+        kept.delete();
+      end
+      model_buffer[h] = kept;
+
+      // Port
+      if (load) begin
+        longint delay;
+        delay = cycle + 1 - loaded.due;
+        if (delay > retry_delay_max) retry_delay_max = delay;
+        model_on[h]   = 1'b1;
+        model_port[h] = loaded;
+        retries_offered++;
+      end else if (accept && model_on[h]) begin
+        model_on[h] = 1'b0;
+      end
+
+      // Report of this clock, taken at its end
+      report_valid[h] = pref_if.tile_drop[h];
+      report_tx[h]    = int'(pref_if.drop_tx[h]);
+      report_ty[h]    = int'(pref_if.drop_ty[h]);
+      report_pin[h]   = longint'(pref_if.drop_seq[h]);
+    end
+
+    // Counter events, registered one clock later
+    if (int'(cnt_pf_retry) != prev_retry_hits) begin
+      fail($sformatf(
+           "cnt_pf_retry %0d after %0d retries were accepted", cnt_pf_retry, prev_retry_hits));
+    end
+    if (int'(cnt_pf_retry_lost) != prev_lost) begin
+      fail($sformatf(
+           "cnt_pf_retry_lost %0d after %0d entries were discarded", cnt_pf_retry_lost, prev_lost));
+    end
+    prev_retry_hits = taken;
+    prev_lost = lost;
+  endfunction
+
+  // The probe that a walk lookup carries holds its tile in the grown box
+  function automatic void check_offset(int h, int tx, int ty);
+    int y;
+    int k;
+    bit grace;
+    y = int'(dut.u_issue.offer_y[h]);
+    k = int'(dut.u_issue.offer_k[h]);
+    if (y >= need_lines || k >= probes) begin
+      fail($sformatf("tile (%0d, %0d) carries probe (%0d, %0d) outside the walk", tx, ty, k, y));
+      return;
+    end
+    grace = offer_time[h] <= last_commit_time + GraceClocks;
+    if (!in_grown(
+            get_box(pose_for_line(y), k, y), tx, ty
+        ) && !(grace && in_grown(
+            get_box(prev_committed_id, k, y), tx, ty
+        ))) begin
+      fail($sformatf("tile (%0d, %0d) not in the box of its probe (%0d, %0d)", tx, ty, k, y));
+    end
+  endfunction
+
+  // Lookups taken shortly before a pose commit are all dropped. The reports
+  // of the earlier ones wait in the buffer at the restart, and those of the
+  // last ones are held until the walk has restarted, so they must be
+  // ignored. Returns 1 for a drop and 2 for a held drop.
+  function automatic int near_commit();
+    longint here;
+    here = longint'(dq_line) * hact + dq_qx;
+    foreach (commit_events[e]) begin
+      longint at;
+      at = longint'(commit_events[e].line) * hact + commit_events[e].qx;
+      if (commit_events[e].frame == frame_index && at >= here) begin
+        if (at < here + HeldQuads) return 2;
+        if (at < here + NearCommitQuads) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Pin of a dropped lookup: the newest quad issued, a quad still in the
+  // sample queue, or one already retired
+  function automatic longint draw_pin();
+    longint newest;
+    int     pick;
+    if (quads_accepted == 0) return 0;
+    newest = quads_accepted - 1;
+    pick   = $urandom_range(99);
+    if (pick < 60 || newest <= retire_count) return newest;
+    if (pick < 85) return retire_count + longint'($urandom_range(int'(newest - retire_count)));
+    return longint'($urandom_range(int'(retire_count)));
+  endfunction
+
+  // ==========================================================================
   // Monitor
   // ==========================================================================
   task automatic monitor();
@@ -642,6 +973,10 @@ module tb_scan_ahead;
       prev_hdr_valid = 1'b0;
       prev_hits = -1;
       since_reset = 1'b1;
+      model_clear(0);
+      prev_retry_hits = 0;
+      prev_lost = 0;
+      retire_prev = 0;
       return;
     end
     if (since_reset && !frame_if.flush && (pref_if.tile_valid != 0 || pref_if.hdr_valid)) begin
@@ -654,8 +989,18 @@ module tb_scan_ahead;
       prev_hits   = -1;
       for (int h = 0; h < CACHE_HALVES; h++) prev_valid[h] = 1'b0;
       prev_hdr_valid = 1'b0;
+      retry_port();
+      model_clear(1);
+      prev_retry_hits = 0;
+      prev_lost = 0;
+      retire_prev = 0;
       return;
     end
+
+    // Retry buffer, before the demand of this clock moves D
+    retry_port();
+    retry_step(demand_pos);
+    retire_prev = longint'(retire_if.retired);
 
     // Demand
     if (in_frame && demand_if.valid && demand_if.ready) begin
@@ -723,15 +1068,39 @@ module tb_scan_ahead;
       end
       if (pref_if.tile_valid[h] && pref_if.tile_ready[h] && tx < tiles_x && ty < tiles_y) begin
         int idx;
+        int near;
         idx = ty * tiles_x + tx;
-        if (drop_pct > 0 && !dropped_once[idx] && $urandom_range(99) < drop_pct) begin
-          dropped_once[idx] = 1'b1;
-          drops++;
-          lookups++;
-          lookups_frame++;
-          drop_line.push_back('{due: cycle + DropClocks, half: h, tx: tx, ty: ty});
+        if (retry_now[h]) begin
+          retries_taken++;
+          if (drop_again_pct > 0 && $urandom_range(99) < drop_again_pct) begin
+            tile_left[idx] = LEFT_TWICE;
+            retries_twice++;
+            drops++;
+            drops_frame++;
+            lookups++;
+            lookups_frame++;
+            drop_line.push_back('{due: cycle + DropClocks, half: h, tx: tx, ty: ty, hold: 0});
+          end else begin
+            accept_retry(tx, ty);
+          end
         end else begin
-          accept_tile(h, tx, ty);
+          accept_count[h]++;
+          tile_index[idx] = accept_count[h];
+          check_offset(h, tx, ty);
+          near = near_commit();
+          if (drop_pct > 0 && !dropped_once[idx] && (near != 0 || $urandom_range(
+                  99
+              ) < drop_pct)) begin
+            dropped_once[idx] = 1'b1;
+            drops++;
+            drops_frame++;
+            lookups++;
+            lookups_frame++;
+            drop_line.push_back('{due: cycle + DropClocks, half: h, tx: tx, ty: ty,
+                                hold: near == 2});
+          end else begin
+            accept_tile(h, tx, ty);
+          end
         end
         hits++;
       end
@@ -805,8 +1174,21 @@ module tb_scan_ahead;
       tile_first_d[idx] = demand_pos;
     end
     tile_time[idx] = cycle;
-    accept_count[h]++;
-    tile_index[idx] = accept_count[h];
+    tile_left[idx] = LEFT_NONE;
+  endtask
+
+  // A retry repeats a lookup whose probe was checked when it was first taken
+  task automatic accept_retry(int tx, int ty);
+    int idx;
+    idx = ty * tiles_x + tx;
+    lookups++;
+    lookups_frame++;
+    if (tile_first_time[idx] < 0) begin
+      tile_first_time[idx] = cycle;
+      tile_first_d[idx] = demand_pos;
+    end
+    tile_time[idx] = cycle;
+    tile_left[idx] = LEFT_NONE;
   endtask
 
   task automatic accept_header();
@@ -984,7 +1366,10 @@ module tb_scan_ahead;
     tile_index = new[tiles_x * tiles_y];
     sector_time = new[((tiles_x + 7) / 8) * ((tiles_y + 3) / 4)];
     dropped_once = new[tiles_x * tiles_y];
+    tile_left = new[tiles_x * tiles_y];
+    left_counted = new[tiles_x * tiles_y];
     drop_line.delete();
+    retire_count = 0;
     foreach (tile_time[i]) begin
       tile_time[i] = -1;
       tile_first_time[i] = -1;
@@ -1001,6 +1386,7 @@ module tb_scan_ahead;
     quads_accepted = 0;
     need_ptr_line = -1;
     lookups_frame = 0;
+    drops_frame = 0;
     headers_frame = 0;
     dups_frame = 0;
     rows_loaded = 0;
@@ -1086,12 +1472,25 @@ module tb_scan_ahead;
     end
     pref_if.tile_drop <= '0;
     if (frame_if.abort || !rst_n) drop_line.delete();
-    if (drop_line.size() > 0 && drop_line[0].due <= cycle) begin
+    if (drop_line.size() > 0 && drop_line[0].due <= cycle
+        && (!drop_line[0].hold || last_commit_time > drop_line[0].due - DropClocks
+            && cycle > last_commit_time)) begin
       pref_if.tile_drop[drop_line[0].half] <= 1'b1;
-      pref_if.drop_tx[drop_line[0].half]    <= TILE_X_W'(drop_line[0].tx);
-      pref_if.drop_ty[drop_line[0].half]    <= TILE_Y_W'(drop_line[0].ty);
+      pref_if.drop_tx[drop_line[0].half]   <= TILE_X_W'(drop_line[0].tx);
+      pref_if.drop_ty[drop_line[0].half]   <= TILE_Y_W'(drop_line[0].ty);
+      pref_if.drop_seq[drop_line[0].half]  <= QUAD_SEQ_W'(draw_pin());
       void'(drop_line.pop_front());
     end
+
+    // The sampler retires a quad a clock at most, retire_lag quads behind
+    // the cache, and drains the queue once demand has finished
+    if (!rst_n) begin
+      retire_count = 0;
+    end else if (in_frame && !frame_if.abort
+                 && retire_count < quads_accepted - (demand_done ? 0 : retire_lag)) begin
+      retire_count++;
+    end
+    retire_if.retired <= QUAD_SEQ_W'(retire_count);
     pref_if.hdr_ready <= $urandom_range(99) < hdr_pct;
 
     // Demand quads
@@ -1170,6 +1569,10 @@ module tb_scan_ahead;
     case_name = name;
     demand_pct = 74;
     drop_pct = 0;
+    drop_again_pct = 0;
+    retire_lag = 0;
+    retry_bound = 0;
+    cleared_by = 0;
     drops = 0;
     case_errors = 0;
     messages = 0;
@@ -1202,7 +1605,8 @@ module tb_scan_ahead;
         "cap": void'($sscanf(line, "cap %d %d %d", cap_per_10k, cap_min, cap_max));
         "steady": void'($sscanf(line, "steady %d", steady));
         "demand": void'($sscanf(line, "demand %d", demand_pct));
-        "drop": void'($sscanf(line, "drop %d", drop_pct));
+        "drop": void'($sscanf(line, "drop %d %d", drop_pct, drop_again_pct));
+        "retire": void'($sscanf(line, "retire %d %d %d", retire_lag, retry_bound, cleared_by));
         "seed": void'($sscanf(line, "seed %d", case_seed));
         "need_lines": void'($sscanf(line, "need_lines %d", need_lines));
         "pose": begin
@@ -1367,8 +1771,11 @@ module tb_scan_ahead;
       end
     end
     if (drop_pct > 0) begin
-      $display("  frame %0d: %0d of %0d prefetch lookups reported dropped", frame_index, drops,
-               lookups_frame);
+      $display("  frame %0d: %0d of %0d prefetch lookups reported dropped", frame_index,
+               drops_frame, lookups_frame);
+    end
+    if (drop_pct == 0 && retries_offered != 0) begin
+      fail($sformatf("%0d retries offered without a dropped lookup", retries_offered));
     end
     if (lead == 0 && lookups_frame + dups_frame + headers_frame != 0) begin
       fail("requests or duplicates counted with LEAD 0");
@@ -1412,6 +1819,23 @@ module tb_scan_ahead;
     prev_hits = -1;
     hdr_stall_max = 0;
     jumps_done = 0;
+    retries_offered = 0;
+    retries_taken = 0;
+    retries_lost = 0;
+    retries_reached = 0;
+    retries_late = 0;
+    retries_cleared = 0;
+    stale_reports = 0;
+    retries_twice = 0;
+    retry_delay_max = 0;
+    cover_left = 0;
+    probe_left = 0;
+    prev_retry_hits = 0;
+    prev_lost = 0;
+    retire_prev = 0;
+    retire_count = 0;
+    cleared_cause = '{0, 0, 0};
+    model_clear(0);
     void'($urandom(case_seed + 7919 * run_seed));
 
     // Configuration
@@ -1514,6 +1938,24 @@ module tb_scan_ahead;
       fail($sformatf("%0d header prefetches while the directory held ready low", hdr_stall_max));
     end
 
+    // A retry leaves the buffer as soon as it is due and the port is free,
+    // long before demand reaches its probe
+    if (retry_bound > 0 && retry_delay_max > retry_bound) begin
+      fail($sformatf(
+           "a retry waited %0d clocks after it was due, bound %0d", retry_delay_max, retry_bound));
+    end
+    if (retry_bound > 0 && retries_late != 0) begin
+      fail($sformatf("%0d due retries were discarded when demand reached their probe", retries_late
+           ));
+    end
+    if (drop_pct > 0 && retries_taken == 0) fail("no retry was taken");
+    if (cleared_by != 0 && cleared_cause[cleared_by] == 0) begin
+      fail($sformatf("no retry was pending at the event of cause %0d", cleared_by));
+    end
+    if (commit_events.size() != 0 && drop_pct > 0 && stale_reports == 0) begin
+      fail("no drop report arrived after the restart that it preceded");
+    end
+
     leads = "";
     foreach (frame_lead[f]) leads = {leads, (f == 0) ? "" : "/", $sformatf("%0d", frame_lead[f])};
     $display("%-13s %-6s %-9d %-6d %-8d %-7d %-6d %-7d %-6d %-7d %-7d %-7d %-6s %-6.2f %-6d",
@@ -1521,7 +1963,31 @@ module tb_scan_ahead;
              probe_missed, outside, behind_in_stall + behind_outside, lookups, headers,
              (margin_min == 64'sh7fff_ffff_ffff) ? -1 : margin_min, rate_measured ? $sformatf
              ("%.2f", walk_rate_min) : "n/a", demand_rate_max, case_errors);
+    if (drop_pct > 0) begin
+      $display("  %0d drops, %0d retries offered, %0d taken, %0d dropped again", drops,
+               retries_offered, retries_taken, retries_twice);
+      $display("  %0d discarded at demand (%0d after they were due), %0d lost", retries_reached,
+               retries_late, retries_lost);
+      $display("  %0d cleared (%0d at a frame end, %0d at an abort, %0d at a restart or skip)",
+               retries_cleared, cleared_cause[1], cleared_cause[2], cleared_cause[3]);
+      $display("  %0d reports ignored after a restart or skip", stale_reports);
+      $display("  %0d tiles left to demand, longest wait %0d clocks", cover_left + probe_left,
+               retry_delay_max);
+    end
   endtask
+
+  // Name among a comma-separated list
+  function automatic bit listed(string list, string name);
+    int start;
+    start = 0;
+    for (int i = 0; i <= list.len(); i++) begin
+      if (i == list.len() || list[i] == ",") begin
+        if (list.substr(start, i - 1) == name) return 1'b1;
+        start = i + 1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   initial begin
     string names [$];
@@ -1551,7 +2017,10 @@ module tb_scan_ahead;
     demand_if.ready = 1'b0;
     demand_if.data = '0;
     pref_if.tile_ready = '0;
+    pref_if.tile_drop = '0;
+    pref_if.drop_seq = '0;
     pref_if.hdr_ready = 1'b0;
+    retire_if.retired = '0;
     cmd_flush = 1'b0;
     cmd_commit = -1;
     commit_req = -1;
@@ -1588,7 +2057,8 @@ module tb_scan_ahead;
           {
             "${PYTHON:-/usr/bin/python3} dv/unit/scan_ahead/scan_cases.py --out ",
             cases_dir,
-            (only != "") ? {" --only ", only} : ""
+            (only != "") ? {" --only ", only} : "",
+            (skip != "") ? {" --skip ", skip} : ""
           }
       );
       if (status != 0) fail($sformatf("scenario generator exited with %0d", status));
@@ -1610,7 +2080,7 @@ module tb_scan_ahead;
              "scenario", "lead", "footprint", "missed", "excluded", "probes", "missed", "outside",
              "behind", "lookups", "headers", "margin", "walk", "demand", "errors");
     foreach (names[n]) begin
-      if ((only != "" && only != names[n]) || skip == names[n]) continue;
+      if ((only != "" && !listed(only, names[n])) || listed(skip, names[n])) continue;
       load_case(names[n]);
       if (case_errors == 0) run_case();
       scenarios_run++;

@@ -3,6 +3,7 @@ rtl/pa_frame_if.sv
 rtl/pa_mesh_if.sv
 rtl/pa_quad_if.sv
 rtl/pa_pref_if.sv
+rtl/pa_retire_if.sv
 -f rtl/pa_lib.f
 rtl/pa_mult.sv
 rtl/pa_recip_rom.sv
