@@ -24,6 +24,8 @@ module pa_axi_rd
   localparam int unsigned IdCount = 2 ** AXI_ID_W;
   localparam int unsigned ArWidth = AXI_ADDR_W + AXI_ID_W + AXI_LEN_W;
   localparam int unsigned ArDepth = 2;
+  localparam int unsigned LayerReads = 16;
+  localparam int unsigned LayerCountW = $clog2(LayerReads + 1);
 
   typedef struct packed {
     logic [AXI_ADDR_W-1:0] addr;
@@ -57,6 +59,11 @@ module pa_axi_rd
     return CLIENT_DEBUG;
   endfunction
 
+  // A layer ID carries several reads at once, in order
+  function automatic logic shared_id(input logic [AXI_ID_W-1:0] id);
+    return (id >= AXI_ID_W'(LAYER_ID_BASE)) && (id < AXI_ID_W'(LAYER_ID_BASE + LAYER_IDS));
+  endfunction
+
   // ==========================================================================
   // Client requests
   // ==========================================================================
@@ -70,6 +77,9 @@ module pa_axi_rd
   logic     [      NUM_CLIENTS-1:0]                 grant;
 
   logic     [          IdCount-1:0]                 id_busy;
+  logic     [          IdCount-1:0]                 id_open;
+  logic     [          IdCount-1:0]                 id_full;
+  logic     [      LayerCountW-1:0]                 layer_count  [LAYER_IDS];
   logic                                             ar_in_ready;
   logic                                             ar_push;
   ar_word_t                                         ar_in;
@@ -111,11 +121,12 @@ module pa_axi_rd
   // Fixed-priority arbitration
   // ==========================================================================
   // A request whose ID is still outstanding waits, so a client that reuses a
-  // tag early stalls only itself.
+  // tag early stalls only itself. A layer ID waits only when its count of
+  // reads in flight is full.
   always_comb begin
     for (int c = 0; c < NUM_CLIENTS; c++) begin
       req_id[c]   = pool_base(rd_client_e'(c)) + req_tag[c];
-      eligible[c] = req_valid[c] && !id_busy[req_id[c]];
+      eligible[c] = req_valid[c] && !id_full[req_id[c]];
     end
   end
 
@@ -212,8 +223,9 @@ module pa_axi_rd
   // Beat routing
   // ==========================================================================
   // A beat for an ID that is not outstanding is dropped rather than handed
-  // to a client that holds no buffer for it.
-  assign r_known  = r_valid && id_busy[r_id];
+  // to a client that holds no buffer for it. Layer beats go out in arrival
+  // order, which is issue order within each layer ID.
+  assign r_known  = r_valid && id_open[r_id];
   assign r_client = client_of(r_id);
   assign r_tag    = r_id - pool_base(r_client);
 
@@ -255,22 +267,47 @@ module pa_axi_rd
   // ==========================================================================
   // Outstanding IDs
   // ==========================================================================
+  // Every other ID holds at most one read, marked in id_busy. A layer ID
+  // counts its reads instead.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       id_busy <= '0;
     end else begin
-      if (r_known && r_last) begin
+      if (r_known && r_last && !shared_id(r_id)) begin
         id_busy[r_id] <= 1'b0;
       end
-      if (ar_push) begin
+      if (ar_push && !shared_id(ar_in.id)) begin
         id_busy[ar_in.id] <= 1'b1;
       end
     end
   end
 
-  // The AR queue holds only IDs already marked busy, so its count adds
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < LAYER_IDS; t++) begin
+      if (!rst_n) begin
+        layer_count[t] <= '0;
+      end else begin
+        logic add;
+        logic done;
+        add  = ar_push && (ar_in.id == AXI_ID_W'(LAYER_ID_BASE + t));
+        done = r_known && r_last && (r_id == AXI_ID_W'(LAYER_ID_BASE + t));
+        layer_count[t] <= layer_count[t] + LayerCountW'(add) - LayerCountW'(done);
+      end
+    end
+  end
+
+  always_comb begin
+    id_open = id_busy;
+    id_full = id_busy;
+    for (int t = 0; t < LAYER_IDS; t++) begin
+      id_open[LAYER_ID_BASE+t] = layer_count[t] != '0;
+      id_full[LAYER_ID_BASE+t] = layer_count[t] == LayerCountW'(LayerReads);
+    end
+  end
+
+  // The AR queue holds only IDs already counted as open, so its count adds
   // nothing to the busy flag.
-  assign busy = |id_busy;
+  assign busy = |id_open;
 
   // ==========================================================================
   // Counter pulses

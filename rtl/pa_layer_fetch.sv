@@ -19,21 +19,25 @@ module pa_layer_fetch
   // Sizes
   // ==========================================================================
   // Rows are held and judged for errors in units (pieces) of up to 256
-  // quads, so a FIFO of two units lets one arrive while the other drains.
-  localparam int unsigned FifoDepth = 512;
+  // quads. A unit is passed on only once its last read has returned, so a
+  // FIFO holds one whole unit and the first half of the next.
+  localparam int unsigned FifoDepth = 384;
   localparam int unsigned PtrW = $clog2(FifoDepth);
   localparam int unsigned UsedW = PtrW + 1;
+  localparam logic [PtrW-1:0] LastPtr = PtrW'(FifoDepth - 1);
   localparam int unsigned UnitQuads = 256;
   localparam int unsigned UnitLenW = $clog2(UnitQuads) + 1;
   localparam int unsigned UnitWindow = 16;
   localparam int unsigned SlotW = $clog2(UnitWindow);
   localparam int unsigned UnitW = 14;
+  localparam int unsigned ReadsMax = 16;
+  localparam int unsigned ReadW = $clog2(ReadsMax);
+  localparam int unsigned ReadCountW = ReadW + 1;
   localparam int unsigned BeatW = $clog2(MAX_ROW_BEATS) + 1;
   localparam int unsigned BeatShift = $clog2(AXI_BEAT_BYTES);
   localparam int unsigned PageBeatW = AXI_4KB_SHIFT - BeatShift + 1;
   localparam int unsigned PageBeats = 2 ** (AXI_4KB_SHIFT - BeatShift);
   localparam int unsigned LayerW = $clog2(NUM_LAYERS);
-  localparam int unsigned TagW = $clog2(LAYER_IDS);
   localparam int unsigned OutDepth = 3;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned QuadBits = QUAD_PIX * $bits(rgba_t);
@@ -88,18 +92,17 @@ module pa_layer_fetch
   logic [       OUT_Y_W-1:0] req_line [NUM_LAYERS];
   logic [         UnitW-1:0] req_unit [NUM_LAYERS];
   logic [         UsedW-1:0] used     [NUM_LAYERS];
-  logic [          PtrW-1:0] alloc_ptr[NUM_LAYERS];
 
-  // Read side, shared with the request side for credits and completion
+  // Units fully returned and units passed on, kept by the FIFO side
+  logic [         UnitW-1:0] done_unit[NUM_LAYERS];
   logic [         UnitW-1:0] rd_unit  [NUM_LAYERS];
   logic [    NUM_LAYERS-1:0] rd_issue;
 
-  // Tags
-  logic [     LAYER_IDS-1:0] tag_busy;
-  logic [     LAYER_IDS-1:0] tag_err;
-  logic [        LayerW-1:0] tag_layer[ LAYER_IDS];
-  logic [         UnitW-1:0] tag_unit [ LAYER_IDS];
-  logic [          PtrW-1:0] tag_ptr  [ LAYER_IDS];
+  // Reads in flight, oldest first
+  logic [      ReadsMax-1:0] read_end [NUM_LAYERS];
+  logic [         ReadW-1:0] read_head[NUM_LAYERS];
+  logic [         ReadW-1:0] read_tail[NUM_LAYERS];
+  logic [    ReadCountW-1:0] reads_out[NUM_LAYERS];
 
   // ==========================================================================
   // Burst choice
@@ -120,12 +123,13 @@ module pa_layer_fetch
       len[l] = BeatW'(beats);
       eligible[l] = req_act[l]
           && ((32'(used[l]) + 32'(len[l])) <= FifoDepth)
-          && ((req_unit[l] - rd_unit[l]) < UnitW'(UnitWindow));
+          && ((req_unit[l] - rd_unit[l]) < UnitW'(UnitWindow))
+          && (reads_out[l] < ReadCountW'(ReadsMax));
     end
   end
 
   // ==========================================================================
-  // Layer and tag selection
+  // Layer selection
   // ==========================================================================
   // The layer whose next read is for the earliest line goes first, and the
   // lower layer on a tie. The choice is registered, so it is one clock old
@@ -137,8 +141,6 @@ module pa_layer_fetch
   logic [    LayerW-1:0] choice;
   logic [     BeatW-1:0] choice_len;
   logic                  req_valid_q;
-  logic                  tag_free;
-  logic [      TagW-1:0] free_tag;
   logic                  issue;
 
   always_comb begin
@@ -175,18 +177,7 @@ module pa_layer_fetch
     end
   end
 
-  always_comb begin
-    tag_free = 1'b0;
-    free_tag = '0;
-    for (int t = LAYER_IDS - 1; t >= 0; t--) begin
-      if (!tag_busy[t]) begin
-        tag_free = 1'b1;
-        free_tag = TagW'(t);
-      end
-    end
-  end
-
-  assign issue = frame.run && !frame.abort && !req_valid_q && choice_valid && tag_free;
+  assign issue = frame.run && !frame.abort && !req_valid_q && choice_valid;
 
   // ==========================================================================
   // Request register
@@ -209,7 +200,7 @@ module pa_layer_fetch
     if (issue) begin
       req_addr_q <= req_addr[choice];
       req_len_q  <= AXI_LEN_W'(choice_len - 1'b1);
-      req_tag_q  <= RD_TAG_W'(free_tag);
+      req_tag_q  <= RD_TAG_W'(choice);
     end
   end
 
@@ -235,7 +226,6 @@ module pa_layer_fetch
         req_line[l]  <= '0;
         req_unit[l]  <= '0;
         used[l]      <= '0;
-        alloc_ptr[l] <= '0;
       end
     end else if (frame.flush) begin
       for (int l = 0; l < NUM_LAYERS; l++) begin
@@ -247,7 +237,6 @@ module pa_layer_fetch
         req_line[l]  <= cfg.layer[l].y0;
         req_unit[l]  <= '0;
         used[l]      <= '0;
-        alloc_ptr[l] <= '0;
       end
     end else begin
       for (int l = 0; l < NUM_LAYERS; l++) begin
@@ -257,7 +246,6 @@ module pa_layer_fetch
         reserve = take ? UsedW'(choice_len) : '0;
         used[l] <= used[l] + reserve - UsedW'(rd_issue[l]);
         if (take) begin
-          alloc_ptr[l] <= alloc_ptr[l] + PtrW'(choice_len);
           if (UnitLenW'(choice_len) == unit_left[l]) begin
             req_unit[l] <= req_unit[l] + 1'b1;
             if (OUT_QX_W'(choice_len) == row_left[l]) begin
@@ -298,54 +286,66 @@ module pa_layer_fetch
   end
 
   // ==========================================================================
-  // Tags
+  // Reads in flight
   // ==========================================================================
-  logic                       wr_valid;
-  logic       [     TagW-1:0] wr_tag;
-  logic       [   LayerW-1:0] wr_layer;
-  logic       [     PtrW-1:0] wr_addr;
-  quad_bits_t                 wr_data;
-  logic                       wr_err;
-  logic                       wr_last;
-  logic                       rsp_take;
-  logic       [LAYER_IDS-1:0] rsp_hit;
+  // Every read of a layer uses the layer's own ID, so its beats return in
+  // issue order and always belong to the oldest read in flight. Each entry
+  // records whether its read is the last of a unit.
+  logic                  rsp_take;
+  logic [NUM_LAYERS-1:0] rsp_hit;
+  logic [      PtrW-1:0] beat_ptr [NUM_LAYERS];
 
   always_comb begin
-    for (int t = 0; t < LAYER_IDS; t++) begin
-      rsp_hit[t] = rd.rsp_tag == RD_TAG_W'(t);
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      rsp_hit[l] = rd.rsp_tag == RD_TAG_W'(l);
     end
   end
 
   // Beats that return after an abort are dropped
-  assign rsp_take = rd.rsp_valid && !frame.abort;
+  assign rsp_take = rd.rsp_valid && !frame.abort && (rsp_hit != '0);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || frame.flush) begin
-      tag_busy <= '0;
-      tag_err  <= '0;
-    end else begin
-      for (int t = 0; t < LAYER_IDS; t++) begin
-        if (issue && (free_tag == TagW'(t))) begin
-          tag_busy[t] <= 1'b1;
-          tag_err[t]  <= 1'b0;
-        end else if (wr_valid && !frame.abort && (wr_tag == TagW'(t))) begin
-          tag_err[t] <= tag_err[t] || wr_err;
-          if (wr_last) begin
-            tag_busy[t] <= 1'b0;
-          end
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      if (!rst_n || frame.flush) begin
+        read_head[l] <= '0;
+        read_tail[l] <= '0;
+        reads_out[l] <= '0;
+      end else begin
+        logic push;
+        logic pop;
+        push = issue && (choice == LayerW'(l));
+        pop  = rsp_take && rsp_hit[l] && rd.rsp_last;
+        if (push) begin
+          read_tail[l] <= read_tail[l] + 1'b1;
         end
+        if (pop) begin
+          read_head[l] <= read_head[l] + 1'b1;
+        end
+        reads_out[l] <= reads_out[l] + ReadCountW'(push) - ReadCountW'(pop);
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int t = 0; t < LAYER_IDS; t++) begin
-      if (issue && (free_tag == TagW'(t))) begin
-        tag_layer[t] <= choice;
-        tag_unit[t]  <= req_unit[choice];
-        tag_ptr[t]   <= alloc_ptr[choice];
-      end else if (rsp_take && rsp_hit[t]) begin
-        tag_ptr[t] <= tag_ptr[t] + 1'b1;
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      if (issue && (choice == LayerW'(l))) begin
+        read_end[l][read_tail[l]] <= UnitLenW'(choice_len) == unit_left[l];
+      end
+    end
+  end
+
+  // FIFO addresses were reserved in issue order, so the beats of a layer
+  // fill its FIFO in order
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      if (!rst_n || frame.flush) begin
+        beat_ptr[l] <= '0;
+      end else if (rsp_take && rsp_hit[l]) begin
+        if (beat_ptr[l] == LastPtr) begin
+          beat_ptr[l] <= '0;
+        end else begin
+          beat_ptr[l] <= beat_ptr[l] + 1'b1;
+        end
       end
     end
   end
@@ -353,6 +353,15 @@ module pa_layer_fetch
   // ==========================================================================
   // Beat capture
   // ==========================================================================
+  logic                        wr_valid;
+  logic       [    LayerW-1:0] wr_layer;
+  logic       [      PtrW-1:0] wr_addr;
+  quad_bits_t                  wr_data;
+  logic                        wr_err;
+  logic                        wr_last;
+  logic                        wr_unit_end;
+  logic       [NUM_LAYERS-1:0] read_err;
+
   always_ff @(posedge clk) begin
     if (!rst_n || frame.flush) begin
       wr_valid <= 1'b0;
@@ -363,14 +372,14 @@ module pa_layer_fetch
 
   always_ff @(posedge clk) begin
     if (rsp_take) begin
-      wr_tag   <= '0;
-      wr_layer <= '0;
-      wr_addr  <= '0;
-      for (int t = 0; t < LAYER_IDS; t++) begin
-        if (rsp_hit[t]) begin
-          wr_tag   <= TagW'(t);
-          wr_layer <= tag_layer[t];
-          wr_addr  <= tag_ptr[t];
+      wr_layer    <= '0;
+      wr_addr     <= '0;
+      wr_unit_end <= 1'b0;
+      for (int l = 0; l < NUM_LAYERS; l++) begin
+        if (rsp_hit[l]) begin
+          wr_layer    <= LayerW'(l);
+          wr_addr     <= beat_ptr[l];
+          wr_unit_end <= rd.rsp_last && read_end[l][read_head[l]];
         end
       end
       for (int k = 0; k < QUAD_PIX; k++) begin
@@ -386,11 +395,26 @@ module pa_layer_fetch
     end
   end
 
+  // A read counts once as failed, at its last beat
+  logic read_failed;
+
+  assign read_failed = wr_err || read_err[wr_layer];
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      if (!rst_n || frame.flush) begin
+        read_err[l] <= 1'b0;
+      end else if (wr_valid && !frame.abort && (wr_layer == LayerW'(l))) begin
+        read_err[l] <= !wr_last && (read_err[l] || wr_err);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       err_evt <= 1'b0;
     end else begin
-      err_evt <= wr_valid && wr_last && !frame.abort && !frame.flush && (wr_err || tag_err[wr_tag]);
+      err_evt <= wr_valid && wr_last && !frame.abort && !frame.flush && read_failed;
     end
   end
 
@@ -402,8 +426,7 @@ module pa_layer_fetch
     logic       [  OUT_QX_W-1:0] rd_col;
     logic       [UnitWindow-1:0] unit_err;
     logic       [     SlotW-1:0] rd_slot;
-    logic                        unit_open;
-    logic                        unit_ready;
+    logic       [     SlotW-1:0] done_slot;
     logic                        unit_end;
     logic                        row_end;
     logic                        ram_we;
@@ -414,22 +437,23 @@ module pa_layer_fetch
     out_entry_t                  out_entry;
     logic                        out_valid;
 
-    // A unit can be read once its last read has been issued and no tag of
-    // this layer still waits on it
-    always_comb begin
-      unit_open = 1'b0;
-      for (int t = 0; t < LAYER_IDS; t++) begin
-        if (tag_busy[t] && (tag_layer[t] == LayerW'(l)) && (tag_unit[t] == rd_unit[l])) begin
-          unit_open = 1'b1;
-        end
-      end
-    end
-
+    assign ram_we = wr_valid && !frame.abort && (wr_layer == LayerW'(l));
     assign rd_slot = rd_unit[l][SlotW-1:0];
-    assign unit_ready = (rd_unit[l] < req_unit[l]) && !unit_open;
-    assign rd_issue[l] = unit_ready && !frame.abort && ((32'(out_count) + 32'(pending)) < OutDepth);
+    assign done_slot = done_unit[l][SlotW-1:0];
+
+    // A unit is read once its last read has returned
+    assign rd_issue[l] = (rd_unit[l] != done_unit[l]) && !frame.abort
+        && ((32'(out_count) + 32'(pending)) < OutDepth);
     assign row_end = rd_col == width[l] - 1'b1;
     assign unit_end = row_end || (rd_col[$clog2(UnitQuads)-1:0] == '1);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || frame.flush) begin
+        done_unit[l] <= '0;
+      end else if (ram_we && wr_unit_end) begin
+        done_unit[l] <= done_unit[l] + 1'b1;
+      end
+    end
 
     always_ff @(posedge clk) begin
       if (!rst_n || frame.flush) begin
@@ -437,7 +461,7 @@ module pa_layer_fetch
         rd_col     <= '0;
         rd_unit[l] <= '0;
       end else if (rd_issue[l]) begin
-        rd_ptr <= rd_ptr + 1'b1;
+        rd_ptr <= (rd_ptr == LastPtr) ? '0 : rd_ptr + 1'b1;
         rd_col <= row_end ? '0 : rd_col + 1'b1;
         if (unit_end) begin
           rd_unit[l] <= rd_unit[l] + 1'b1;
@@ -445,14 +469,15 @@ module pa_layer_fetch
       end
     end
 
-    // Unit error flags, indexed by unit number modulo the window
+    // Unit error flags, indexed by unit number modulo the window. The unit
+    // being written and the unit being read never share a slot, because a
+    // layer is fewer than 16 units ahead.
     always_ff @(posedge clk) begin
       if (!rst_n || frame.flush) begin
         unit_err <= '0;
       end else begin
         for (int s = 0; s < UnitWindow; s++) begin
-          if (wr_valid && !frame.abort && wr_err && (wr_layer == LayerW'(l))
-              && (tag_unit[wr_tag][SlotW-1:0] == SlotW'(s))) begin
+          if (ram_we && wr_err && (done_slot == SlotW'(s))) begin
             unit_err[s] <= 1'b1;
           end else if (rd_issue[l] && unit_end && (rd_slot == SlotW'(s))) begin
             unit_err[s] <= 1'b0;
@@ -462,8 +487,6 @@ module pa_layer_fetch
     end
 
     // FIFO storage
-    assign ram_we = wr_valid && !frame.abort && (wr_layer == LayerW'(l));
-
     pa_ram_1r1w #(
         .DEPTH(FifoDepth),
         .WIDTH(QuadBits)
@@ -519,7 +542,7 @@ module pa_layer_fetch
   // Only the layer fields of the active set are read here, and the frame
   // number does not travel with layer quads.
   logic unused_inputs;
-  assign unused_inputs = ^{cfg, disp, frame.frame, rd.rsp_tag};
+  assign unused_inputs = ^{cfg, disp, frame.frame};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

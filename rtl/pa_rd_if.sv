@@ -2,8 +2,10 @@
 // pa_rd_if.sv : read client port of the AXI read engine
 // ============================================================================
 
-// A client owns its tags: a tag is reused only after the last beat of the
-// read that used it has been delivered. Beats arrive without backpressure,
+// A client owns its tags. A tile, header, mesh or debug tag is reused only
+// after the last beat of the read that used it has been delivered. A layer
+// tag carries up to 16 reads at once, and their beats arrive in the order
+// in which the reads were requested. Beats arrive without backpressure,
 // because every read has its buffer space reserved before it is requested.
 interface pa_rd_if;
   import pa_pkg::*;

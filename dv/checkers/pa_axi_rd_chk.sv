@@ -27,35 +27,62 @@ module pa_axi_rd_chk
 
   localparam int unsigned IdCount = 2 ** AXI_ID_W;
   localparam int unsigned PageBytes = 2 ** AXI_4KB_SHIFT;
+  localparam int unsigned QueueDepth = 16;
+  localparam int unsigned QueueW = $clog2(QueueDepth);
+
+  function automatic logic shared_id(input logic [AXI_ID_W-1:0] id);
+    return (id >= AXI_ID_W'(LAYER_ID_BASE)) && (id < AXI_ID_W'(LAYER_ID_BASE + LAYER_IDS));
+  endfunction
 
   // ==========================================================================
   // Outstanding reads seen at the port
   // ==========================================================================
-  logic [  IdCount-1:0] outstanding;
-  logic [AXI_LEN_W-1:0] expect_len  [IdCount];
+  // Each ID keeps the lengths of its reads in issue order. The beats of an ID
+  // must match the oldest of them, beat count and rlast alike.
+  logic [AXI_LEN_W-1:0] queue_len   [IdCount] [QueueDepth];
+  logic [   QueueW-1:0] queue_head  [IdCount];
+  logic [     QueueW:0] queue_count [IdCount];
   logic [AXI_LEN_W-1:0] beats_seen  [IdCount];
+  logic [  IdCount-1:0] outstanding;
+  logic [AXI_LEN_W-1:0] oldest_len;
   logic                 ar_fire;
   logic                 r_fire;
   logic [         12:0] page_end;
 
-  assign ar_fire  = arvalid && arready;
-  assign r_fire   = rvalid && rready;
-  assign page_end = 13'(araddr[AXI_4KB_SHIFT-1:0]) + 13'((32'(arlen) + 1) * AXI_BEAT_BYTES);
+  assign ar_fire    = arvalid && arready;
+  assign r_fire     = rvalid && rready;
+  assign page_end   = 13'(araddr[AXI_4KB_SHIFT-1:0]) + 13'((32'(arlen) + 1) * AXI_BEAT_BYTES);
+  assign oldest_len = queue_len[rid][queue_head[rid]];
+
+  always_comb begin
+    for (int i = 0; i < IdCount; i++) begin
+      outstanding[i] = queue_count[i] != '0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      outstanding <= '0;
-    end else begin
-      if (r_fire) begin
-        beats_seen[rid] <= beats_seen[rid] + 1'b1;
-        if (rlast) begin
-          outstanding[rid] <= 1'b0;
-        end
+      for (int i = 0; i < IdCount; i++) begin
+        queue_head[i]  <= '0;
+        queue_count[i] <= '0;
+        beats_seen[i]  <= '0;
       end
-      if (ar_fire) begin
-        outstanding[arid] <= 1'b1;
-        expect_len[arid]  <= arlen;
-        beats_seen[arid]  <= '0;
+    end else begin
+      for (int i = 0; i < IdCount; i++) begin
+        logic push;
+        logic pop;
+        push = ar_fire && arid == AXI_ID_W'(i) && 32'(queue_count[i]) < QueueDepth;
+        pop  = r_fire && rid == AXI_ID_W'(i) && outstanding[i] && rlast;
+        if (push) begin
+          queue_len[i][queue_head[i]+QueueW'(queue_count[i])] <= arlen;
+        end
+        if (r_fire && rid == AXI_ID_W'(i) && outstanding[i]) begin
+          beats_seen[i] <= rlast ? '0 : beats_seen[i] + 1'b1;
+        end
+        if (pop) begin
+          queue_head[i] <= queue_head[i] + 1'b1;
+        end
+        queue_count[i] <= queue_count[i] + (QueueW + 1)'(push) - (QueueW + 1)'(pop);
       end
     end
   end
@@ -79,8 +106,21 @@ module pa_axi_rd_chk
   else $error("pa_axi_rd: bad AR size, burst or alignment");
 
   a_id_not_reused :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_fire |-> !outstanding[arid])
+  assert property (@(posedge clk) disable iff (!rst_n) ar_fire && !shared_id(
+      arid
+  ) |-> !outstanding[arid])
   else $error("pa_axi_rd: ID %0d reused while outstanding", arid);
+
+  a_layer_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_fire && shared_id(
+      arid
+  ) |-> 32'(queue_count[arid]) < QueueDepth)
+  else $error("pa_axi_rd: layer ID %0d issued with %0d reads in flight", arid, queue_count[arid]);
+
+  a_id_unused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arvalid |-> arid < AXI_ID_W'(LAYER_ID_BASE + LAYER_IDS) || arid >= AXI_ID_W'(DEBUG_ID_BASE))
+  else $error("pa_axi_rd: unused ID %0d issued", arid);
 
   a_tile_len :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -110,11 +150,16 @@ module pa_axi_rd_chk
   assert property (@(posedge clk) disable iff (!rst_n) r_fire |-> outstanding[rid])
   else $error("pa_axi_rd: R beat for ID %0d with no read outstanding", rid);
 
-  a_r_last_count :
+  a_r_oldest :
   assert property (@(posedge clk) disable iff (!rst_n)
-      r_fire && outstanding[rid] |-> rlast == (beats_seen[rid] == expect_len[rid]))
+      r_fire && outstanding[rid] |-> rlast == (beats_seen[rid] == oldest_len))
   else
-    $error("pa_axi_rd: ID %0d rlast at beat %0d of %0d", rid, beats_seen[rid], expect_len[rid] + 1);
+    $error(
+        "pa_axi_rd: ID %0d rlast at beat %0d of the oldest read of %0d",
+        rid,
+        beats_seen[rid],
+        oldest_len + 1
+    );
 
   // ==========================================================================
   // Clients

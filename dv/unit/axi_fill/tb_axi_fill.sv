@@ -13,6 +13,8 @@ module tb_axi_fill;
   localparam int unsigned SecCols = (Cols + HDR_BLOCK_COLS - 1) / HDR_BLOCK_COLS;
   localparam int unsigned SecRows = (Rows + HDR_BLOCK_ROWS - 1) / HDR_BLOCK_ROWS;
   localparam int unsigned Watchdog = 400_000;
+  localparam int unsigned IdCount = 2 ** AXI_ID_W;
+  localparam int unsigned LayerReads = 16;
 
   localparam logic [AXI_ADDR_W-1:0] EbBase = 40'h12_3400_0000;
   localparam logic [AXI_ADDR_W-1:0] HdrBase = 40'h45_6780_0020;
@@ -241,14 +243,19 @@ module tb_axi_fill;
         reads.push_back(rd);
       end
 
-      // Beat choice: any read that is due, picked at random each beat
+      // Beat choice: any due read that is the oldest of its ID, picked at
+      // random each beat, so IDs reorder and interleave but one ID returns
+      // its reads in order
       begin
-        int due[$];
+        int                 due      [$];
+        logic [IdCount-1:0] id_older;
         due.delete();
+        id_older = '0;
         for (int k = 0; k < reads.size(); k++) begin
-          if (reads[k].ready_at <= cycle) begin
+          if (reads[k].ready_at <= cycle && !id_older[reads[k].id]) begin
             due.push_back(k);
           end
+          id_older[reads[k].id] = 1'b1;
         end
         if (due.size() != 0 && $urandom_range(0, 99) < r_rate) begin
           int                    k;
@@ -318,6 +325,8 @@ module tb_axi_fill;
   int          layer_issued;
   int          layer_completed;
   int          layer_errors;
+  int          layer_deepest;
+  int unsigned layer_depth;
   logic        layer_idle;
   int          debug_issued;
   int          debug_completed;
@@ -334,6 +343,7 @@ module tb_axi_fill;
       .rst_n    (rst_n),
       .enable   (clients_on),
       .rate     (client_rate),
+      .depth    (1),
       .rd       (mesh_rd.client),
       .issued   (mesh_issued),
       .completed(mesh_completed),
@@ -344,6 +354,7 @@ module tb_axi_fill;
   tb_rd_client #(
       .NAME     ("layer"),
       .TAGS     (LAYER_IDS),
+      .DEPTH    (LayerReads),
       .MAX_BEATS(MAX_ROW_BEATS),
       .BASE     (LayerBase)
   ) u_layer (
@@ -351,10 +362,12 @@ module tb_axi_fill;
       .rst_n    (rst_n),
       .enable   (clients_on),
       .rate     (client_rate),
+      .depth    (layer_depth),
       .rd       (layer_rd.client),
       .issued   (layer_issued),
       .completed(layer_completed),
       .errors   (layer_errors),
+      .deepest  (layer_deepest),
       .idle     (layer_idle)
   );
 
@@ -368,6 +381,7 @@ module tb_axi_fill;
       .rst_n    (rst_n),
       .enable   (clients_on),
       .rate     (client_rate),
+      .depth    (1),
       .rd       (debug_rd.client),
       .issued   (debug_issued),
       .completed(debug_completed),
@@ -682,6 +696,7 @@ module tb_axi_fill;
     rst_n              = 1'b0;
     clear_fills();
     set_phase(0, Rows, 8, 200, 70, 80, 50, 80, 1'b1);
+    layer_depth = 1;
     repeat (10) @(posedge clk);
     rst_n <= 1'b1;
 
@@ -771,6 +786,22 @@ module tb_axi_fill;
     wait_quiet("after reset");
     $display("tb_axi_fill: reset: 300 fills after reset, first request taken in clock 1: %0d",
              first_fill_after_reset);
+
+    // ------------------------------------------------------------------------
+    // Mixed traffic with up to 16 reads in flight on each layer ID
+    // ------------------------------------------------------------------------
+    set_phase(0, Rows, 8, 300, 70, 80, 50, 80, 1'b1);
+    client_rate = 30;
+    layer_depth = LayerReads;
+    fill_budget = fills_issued + 1000;
+    wait_fills(fills_done + 1000, "layer depth");
+    wait_quiet("layer depth");
+    $display("tb_axi_fill: layer depth: %0d layer reads completed, %0d in flight on one ID at most",
+             layer_completed, layer_deepest);
+    if (layer_deepest < 2) begin
+      $error("tb_axi_fill: no layer ID carried more than one read");
+      errors++;
+    end
 
     errors += sb_errors;
     if (mesh_errors + layer_errors + debug_errors != 0) begin

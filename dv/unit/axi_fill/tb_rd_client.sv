@@ -2,12 +2,15 @@
 // tb_rd_client.sv : row read client model with response checks
 // ============================================================================
 
+// Up to depth reads, at most DEPTH, can be in flight on one tag. Their beats
+// must return in the order in which the reads were requested.
 module tb_rd_client
   import pa_pkg::*;
   import tb_axi_fill_pkg::*;
 #(
     parameter string                        NAME      = "client",
     parameter int unsigned                  TAGS      = 1,
+    parameter int unsigned                  DEPTH     = 1,
     parameter int unsigned                  MAX_BEATS = 1,
     parameter logic        [AXI_ADDR_W-1:0] BASE      = '0
 ) (
@@ -15,34 +18,51 @@ module tb_rd_client
     input  logic           rst_n,
     input  logic           enable,
     input  int unsigned    rate,
+    input  int unsigned    depth,
            pa_rd_if.client rd,
     output int             issued = 0,
     output int             completed = 0,
     output int             errors = 0,
+    output int             deepest = 0,
     output logic           idle
 );
 
   localparam int unsigned PageBytes = 4096;
 
-  logic [      TAGS-1:0] busy;
-  logic [AXI_ADDR_W-1:0] tag_addr  [TAGS];
-  int                    tag_len   [TAGS];
-  int                    tag_beat  [TAGS];
+  int                    count     [TAGS];
+  int                    head      [TAGS];
+  logic [AXI_ADDR_W-1:0] read_addr [TAGS] [DEPTH];
+  int                    read_len  [TAGS] [DEPTH];
+  int                    beat      [TAGS];
 
   logic                  req_valid;
   logic [AXI_ADDR_W-1:0] req_addr;
   logic [ AXI_LEN_W-1:0] req_len;
   logic [  RD_TAG_W-1:0] req_tag;
+  logic                  quiet;
 
   assign rd.req_valid = req_valid;
   assign rd.req_addr  = req_addr;
   assign rd.req_len   = req_len;
   assign rd.req_tag   = req_tag;
-  assign idle         = (busy == '0) && !req_valid;
+  assign idle         = quiet && !req_valid;
 
-  function automatic int free_tag();
+  always_comb begin
+    quiet = 1'b1;
     for (int t = 0; t < TAGS; t++) begin
-      if (!busy[t]) begin
+      if (count[t] != 0) quiet = 1'b0;
+    end
+  end
+
+  // The first tag with room for one more read, searched from a random tag
+  // when a tag takes several reads
+  function automatic int free_tag();
+    int first;
+    first = (depth > 1) ? int'($urandom_range(0, TAGS - 1)) : 0;
+    for (int k = 0; k < TAGS; k++) begin
+      int t;
+      t = (first + k) % TAGS;
+      if (count[t] < DEPTH && count[t] < depth) begin
         return t;
       end
     end
@@ -51,47 +71,61 @@ module tb_rd_client
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      busy      <= '0;
+      for (int t = 0; t < TAGS; t++) begin
+        count[t] <= 0;
+        head[t]  <= 0;
+        beat[t]  <= 0;
+      end
       req_valid <= 1'b0;
     end else begin
-      logic [TAGS-1:0] busy_next;
-      busy_next = busy;
+      int count_next[TAGS];
+      count_next = count;
 
-      // Responses
+      // Responses, checked against the oldest read of their tag
       if (rd.rsp_valid) begin
         int                    t;
         logic [AXI_ADDR_W-1:0] beat_addr;
         logic [           1:0] resp;
         t = int'(rd.rsp_tag);
-        if (t >= TAGS || !busy[t]) begin
+        if (t >= TAGS || count[t] == 0) begin
           $error("%s: beat for idle tag %0d", NAME, t);
           errors <= errors + 1;
         end else begin
-          beat_addr = tag_addr[t] + AXI_ADDR_W'(32 * tag_beat[t]);
+          beat_addr = read_addr[t][head[t]] + AXI_ADDR_W'(32 * beat[t]);
           resp      = row_resp(beat_addr);
           if (rd.rsp_data !== row_pattern(
                   beat_addr
-              ) || rd.rsp_err !== resp[1] || rd.rsp_last !== (tag_beat[t] == tag_len[t])) begin
-            $error("%s: tag %0d beat %0d of %0d wrong (err %0b last %0b)", NAME, t, tag_beat[t],
-                   tag_len[t] + 1, rd.rsp_err, rd.rsp_last);
+              ) || rd.rsp_err !== resp[1] ||
+                  rd.rsp_last !== (beat[t] == read_len[t][head[t]])) begin
+            $error("%s: tag %0d beat %0d of %0d wrong (err %0b last %0b)", NAME, t, beat[t],
+                   read_len[t][head[t]] + 1, rd.rsp_err, rd.rsp_last);
             errors <= errors + 1;
           end
-          tag_beat[t] <= tag_beat[t] + 1;
           if (rd.rsp_last) begin
-            busy_next[t] = 1'b0;
+            beat[t] <= 0;
+            head[t] <= (head[t] + 1) % DEPTH;
+            count_next[t] = count_next[t] - 1;
             completed <= completed + 1;
+          end else begin
+            beat[t] <= beat[t] + 1;
           end
         end
       end
 
       // Requests
       if (req_valid && rd.req_ready) begin
-        busy_next[req_tag] = 1'b1;
-        tag_addr[req_tag] <= req_addr;
-        tag_len[req_tag]  <= int'(req_len);
-        tag_beat[req_tag] <= 0;
-        issued            <= issued + 1;
-        req_valid         <= 1'b0;
+        int t;
+        int slot;
+        t = int'(req_tag);
+        slot = (head[t] + count[t]) % DEPTH;
+        read_addr[t][slot] <= req_addr;
+        read_len[t][slot]  <= int'(req_len);
+        count_next[t] = count_next[t] + 1;
+        if (count_next[t] > deepest) begin
+          deepest <= count_next[t];
+        end
+        issued    <= issued + 1;
+        req_valid <= 1'b0;
       end else if (!req_valid && enable && $urandom_range(0, 99) < rate) begin
         int t;
         t = free_tag();
@@ -109,9 +143,8 @@ module tb_rd_client
           req_addr  <= BASE + AXI_ADDR_W'(PageBytes * $urandom_range(0, 255)) + AXI_ADDR_W'(offset);
         end
       end
-      busy <= busy_next;
+      count <= count_next;
     end
   end
-
 
 endmodule

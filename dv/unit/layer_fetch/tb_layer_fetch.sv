@@ -8,8 +8,17 @@ module tb_layer_fetch;
   // ==========================================================================
   // Clock, reset and harness
   // ==========================================================================
-  localparam longint WatchdogCycles = 4_000_000;
+  localparam longint WatchdogCycles = 8_000_000;
   localparam int UnitQuads = 256;
+  localparam int ReadsMax = 16;
+  localparam int PageBytes = 4096;
+
+  // 150 ns and 1 us at 320 MHz
+  localparam int LatencyMin = 48;
+  localparam int LatencyMax = 320;
+
+  // Width classes of a visible row: 1, 2-4, 5-15, 16, 17-255, 256, 257-767, 768
+  localparam int WidthClasses = 8;
 
   logic clk;
   logic rst_n;
@@ -90,9 +99,11 @@ module tb_layer_fetch;
   // ==========================================================================
   // Read engine model
   // ==========================================================================
-  // Each read waits its own latency, and beats of different reads
-  // interleave in random order. r_share is the percentage of clocks in
-  // which the R channel is free for layer beats.
+  // Each read waits its own latency. The reads of one tag return in the
+  // order in which they were accepted, as on one AXI ID, and beats of
+  // different tags interleave in random order, so reads of different layers
+  // complete out of order. r_share is the percentage of clocks in which the
+  // R channel is free for layer beats.
   typedef struct {
     int                    tag;
     logic [AXI_ADDR_W-1:0] addr;
@@ -102,7 +113,7 @@ module tb_layer_fetch;
     bit                    failed;
   } read_t;
 
-  read_t  reads             [$];
+  read_t  reads             [         $];
   int     lat_min;
   int     lat_max;
   int     r_share;
@@ -110,13 +121,19 @@ module tb_layer_fetch;
   bit     abort_seen;
   longint reads_failed;
   longint reads_total;
-  int     beat_log          [logic [AXI_ADDR_W-1:0]];
+  int     beat_log          [logic        [AXI_ADDR_W-1:0]];
+  int     in_flight         [NUM_LAYERS];
+  int     in_flight_max     [NUM_LAYERS];
+  longint split_reads;
+  longint reordered;
+  longint interleaved;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       rd_if.req_ready <= 1'b0;
       rd_if.rsp_valid <= 1'b0;
       reads.delete();
+      for (int l = 0; l < NUM_LAYERS; l++) in_flight[l] = 0;
     end else begin
       rd_if.rsp_valid <= 1'b0;
 
@@ -129,20 +146,35 @@ module tb_layer_fetch;
         read.sent   = 0;
         read.due    = cycle + longint'($urandom_range(lat_max, lat_min));
         read.failed = 1'b0;
-        reads.push_back(read);
-        reads_total++;
-        for (int b = 0; b < read.beats; b++) begin
-          automatic logic [AXI_ADDR_W-1:0] beat_address = read.addr + AXI_ADDR_W'(32 * b);
-          if (beat_log.exists(beat_address)) beat_log[beat_address]++;
-          else beat_log[beat_address] = 1;
+        if (read.tag >= NUM_LAYERS) begin
+          fail($sformatf("read with tag %0d", read.tag));
+        end else begin
+          reads.push_back(read);
+          reads_total++;
+          in_flight[read.tag]++;
+          if (in_flight[read.tag] > in_flight_max[read.tag]) begin
+            in_flight_max[read.tag] = in_flight[read.tag];
+          end
+          if (int'(read.addr % PageBytes) + 32 * read.beats == PageBytes && read.beats < 16) begin
+            split_reads++;
+          end
+          for (int b = 0; b < read.beats; b++) begin
+            automatic logic [AXI_ADDR_W-1:0] beat_address = read.addr + AXI_ADDR_W'(32 * b);
+            if (beat_log.exists(beat_address)) beat_log[beat_address]++;
+            else beat_log[beat_address] = 1;
+          end
         end
       end
       rd_if.req_ready <= ($urandom_range(99, 0) < req_ready_percent);
 
-      // One beat of a random due read
+      // One beat of a random due read that is the oldest of its tag
       if ($urandom_range(99, 0) < r_share) begin
         automatic int due[$];
-        foreach (reads[i]) if (reads[i].due <= cycle) due.push_back(i);
+        automatic bit older[NUM_LAYERS] = '{default: 1'b0};
+        foreach (reads[i]) begin
+          if (!older[reads[i].tag] && reads[i].due <= cycle) due.push_back(i);
+          older[reads[i].tag] = 1'b1;
+        end
         if (due.size() > 0) begin
           automatic int i = due[$urandom_range(due.size()-1, 0)];
           logic [AXI_ADDR_W-1:0] beat_address;
@@ -152,10 +184,18 @@ module tb_layer_fetch;
           for (int k = 0; k < 4; k++) rd_if.rsp_data[64*k+:64] <= word_at(beat_address + 8 * k);
           rd_if.rsp_err <= beat_fails(beat_address);
           if (beat_fails(beat_address)) reads[i].failed = 1'b1;
+          for (int j = 0; j < i; j++) begin
+            if (reads[j].sent > 0 && reads[i].sent > 0) begin
+              interleaved++;
+              break;
+            end
+          end
           reads[i].sent++;
           rd_if.rsp_last <= reads[i].sent == reads[i].beats;
           if (reads[i].sent == reads[i].beats) begin
+            if (i > 0) reordered++;
             if (reads[i].failed && !frame_if.abort && !abort_seen) reads_failed++;
+            in_flight[reads[i].tag]--;
             reads.delete(i);
           end
         end
@@ -163,10 +203,24 @@ module tb_layer_fetch;
     end
   end
 
+  // Error events, and none for a read dropped by an abort
   longint err_events;
+  logic   abort_q;
+  logic   rst_q = 1'b1;
 
   always @(posedge clk) begin
-    if (rst_n && err_evt) err_events++;
+    abort_q <= frame_if.abort;
+    rst_q   <= rst_n;
+    if (rst_n && err_evt) begin
+      err_events++;
+      if (abort_q) fail("error event after an abort");
+    end
+    if (!rst_n && !rst_q && (rd_if.req_valid || layer_if.valid != '0)) begin
+      fail("read or layer quad offered in reset");
+    end
+    if (rst_n && frame_if.abort && layer_if.valid != '0) begin
+      fail("layer quad offered after an abort");
+    end
   end
 
   // ==========================================================================
@@ -185,7 +239,7 @@ module tb_layer_fetch;
       if (line_end > vact) line_end = vact;
       clip_w[l] = (col_end > int'(cfg.layer[l].qx0)) ? col_end - int'(cfg.layer[l].qx0) : 0;
       clip_h[l] = (line_end > int'(cfg.layer[l].y0)) ? line_end - int'(cfg.layer[l].y0) : 0;
-      if (!cfg.layer[l].en) begin
+      if (!cfg.layer[l].en || clip_w[l] == 0 || clip_h[l] == 0) begin
         clip_w[l] = 0;
         clip_h[l] = 0;
       end
@@ -197,7 +251,7 @@ module tb_layer_fetch;
         + AXI_ADDR_W'(32 * col);
   endfunction
 
-  // A unit of a row fails when any beat in it fails
+  // A piece of a row fails when any beat in it fails
   function automatic bit unit_fails(int l, int row, int col);
     int first = (col / UnitQuads) * UnitQuads;
     int last = first + UnitQuads;
@@ -208,11 +262,43 @@ module tb_layer_fetch;
     return 1'b0;
   endfunction
 
+  // Shape statistics of the visible rows
+  bit     width_seen [WidthClasses];
+  longint page_rows;
+  longint piece_rows;
+
+  function automatic int width_class(int w);
+    if (w == 1) return 0;
+    if (w <= 4) return 1;
+    if (w <= 15) return 2;
+    if (w == 16) return 3;
+    if (w <= 255) return 4;
+    if (w == 256) return 5;
+    if (w <= 767) return 6;
+    return 7;
+  endfunction
+
+  function automatic void count_shapes();
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      if (clip_w[l] > 0) begin
+        width_seen[width_class(clip_w[l])] = 1'b1;
+        if (clip_w[l] > UnitQuads) piece_rows += clip_h[l];
+        for (int row = 0; row < clip_h[l]; row++) begin
+          logic [AXI_ADDR_W-1:0] first = quad_address(l, row, 0);
+          logic [AXI_ADDR_W-1:0] last = quad_address(l, row, clip_w[l] - 1);
+          if (first[AXI_ADDR_W-1:12] != last[AXI_ADDR_W-1:12]) page_rows++;
+        end
+      end
+    end
+  endfunction
+
   // ==========================================================================
   // Compositor model
   // ==========================================================================
   // Walks the raster, takes the quads of every covered layer in one clock
-  // as the compositor does, and checks each against memory.
+  // as the compositor does, and checks each against memory. When paced, a
+  // token bucket holds it to the display rate with a lead of 512 quads, the
+  // depth of the output FIFO.
   bit                      cons_active;
   bit                      cons_aborted;
   int                      cons_line;
@@ -231,6 +317,7 @@ module tb_layer_fetch;
   longint                  layer_quads;
   longint                  err_quads;
   longint                  failed_total;
+  longint                  delivered      [NUM_LAYERS];
   int                      aborted_frames;
 
   always_comb begin
@@ -259,6 +346,7 @@ module tb_layer_fetch;
             automatic int col = cons_q - int'(cfg.layer[l].qx0);
             automatic bit expect_err = unit_fails(l, row, col);
             layer_quads++;
+            delivered[l]++;
             if (expect_err) err_quads++;
             if (layer_if.err[l] != expect_err) begin
               fail($sformatf(
@@ -311,21 +399,40 @@ module tb_layer_fetch;
   // ==========================================================================
   // Frame sequencing
   // ==========================================================================
+  int lead;
+  int abort_depth;
+  int abort_depth_seen;
+
   task automatic wait_idle();
     while (reads.size() > 0) @(posedge clk);
     repeat (3) @(posedge clk);
   endtask
 
-  task automatic run_frame(int abort_after);
+  function automatic int deepest_tag();
+    int deepest = 0;
+    for (int l = 0; l < NUM_LAYERS; l++) if (in_flight[l] > deepest) deepest = in_flight[l];
+    return deepest;
+  endfunction
+
+  // An abort comes abort_after clocks into the frame, or, with abort_depth
+  // set, at the first clock after that in which one tag has at least
+  // abort_depth reads in flight.
+  task automatic run_frame(int abort_after, bit flushed = 1'b0);
     longint start;
-    wait_idle();
+    bit     aborted;
+    aborted = 1'b0;
+    if (!flushed) wait_idle();
     clip();
+    count_shapes();
     beat_log.delete();
     reads_failed = 0;
     err_events   = 0;
     abort_seen   = 1'b0;
-    @(posedge clk);
-    frame_if.flush <= 1'b1;
+    for (int l = 0; l < NUM_LAYERS; l++) delivered[l] = 0;
+    if (!flushed) begin
+      @(posedge clk);
+      frame_if.flush <= 1'b1;
+    end
     @(posedge clk);
     frame_if.flush <= 1'b0;
     frame_if.abort <= 1'b0;
@@ -340,36 +447,46 @@ module tb_layer_fetch;
     @(posedge clk);
     while (cons_active) begin
       @(posedge clk);
-      if (abort_after > 0 && cycle - start >= abort_after) begin
+      if (abort_after > 0 && cycle - start >= abort_after
+          && (abort_depth == 0 || deepest_tag() >= abort_depth)) begin
+        if (deepest_tag() > abort_depth_seen) abort_depth_seen = deepest_tag();
         frame_if.abort <= 1'b1;
         frame_if.run   <= 1'b0;
         cons_active    <= 1'b0;
         cons_aborted   <= 1'b1;
         abort_seen = 1'b1;
+        aborted = 1'b1;
         break;
       end
     end
-    if (abort_after == 0) begin
+    if (!aborted) begin
       repeat (4) @(posedge clk);
       frame_if.run <= 1'b0;
+      if (layer_if.valid != '0) fail("layer quad offered beyond the rectangles");
       if (reads.size() != 0) fail($sformatf("%0d reads in flight at frame end", reads.size()));
       for (int l = 0; l < NUM_LAYERS; l++) begin
+        if (delivered[l] != longint'(clip_w[l]) * longint'(clip_h[l])) begin
+          fail($sformatf(
+               "layer %0d delivered %0d quads, expected %0d",
+               l + 1,
+               delivered[l],
+               clip_w[l] * clip_h[l]
+               ));
+        end
         for (int row = 0; row < clip_h[l]; row++) begin
           for (int col = 0; col < clip_w[l]; col++) begin
             logic [AXI_ADDR_W-1:0] a = quad_address(l, row, col);
             if (!beat_log.exists(a)) begin
               fail($sformatf("layer %0d row %0d col %0d never read", l + 1, row, col));
-            end else if (beat_log[a] != 1) begin
-              fail($sformatf(
-                   "layer %0d row %0d col %0d read %0d times", l + 1, row, col, beat_log[a]));
             end else begin
-              beat_log.delete(a);
+              beat_log[a]--;
+              if (beat_log[a] == 0) beat_log.delete(a);
             end
           end
         end
       end
       if (beat_log.size() != 0)
-        fail($sformatf("%0d beats read outside the layers", beat_log.size()));
+        fail($sformatf("%0d beats read outside the layers or twice", beat_log.size()));
       failed_total += reads_failed;
       if (err_events != reads_failed) begin
         fail($sformatf("%0d error events for %0d failed reads", err_events, reads_failed));
@@ -404,6 +521,11 @@ module tb_layer_fetch;
     cfg.layer[l].stride = LAYER_STRIDE_W'(row_bytes);
   endfunction
 
+  // Row 0 starts quads_before quads below a 4 KB boundary
+  function automatic void below_page(int l, int quads_before);
+    cfg.layer[l].base[11:0] = 12'(PageBytes - 32 * quads_before);
+  endfunction
+
   function automatic void random_layers();
     for (int l = 0; l < NUM_LAYERS; l++) begin
       int kind = $urandom_range(9, 0);
@@ -434,11 +556,100 @@ module tb_layer_fetch;
     end
   endfunction
 
+  // A failing beat at one quad of one row
+  function automatic void fail_quad(int l, int row, int col);
+    range_t r;
+    r.lo = quad_address(l, row, col);
+    r.hi = r.lo + 32;
+    err_ranges.push_back(r);
+  endfunction
+
+  // ==========================================================================
+  // Layer budget
+  // ==========================================================================
+  // 64 DISP_HTOT / 195 visible quads per line over all layers, at most 256.
+  // A line of DISP_HTOT display clocks lasts DISP_HTOT x 320 / 232 core
+  // clocks.
+  int htot;
+
+  function automatic int budget_quads();
+    int quads = (64 * htot) / 195;
+    return (quads > 256) ? 256 : quads;
+  endfunction
+
+  function automatic int line_clocks();
+    return (htot * 320 + 231) / 232;
+  endfunction
+
+  function automatic int widest_line();
+    int widest = 0;
+    for (int y = 0; y < vact; y++) begin
+      int sum = 0;
+      for (int l = 0; l < NUM_LAYERS; l++) begin
+        if (clip_w[l] > 0 && y >= int'(cfg.layer[l].y0) && y < int'(cfg.layer[l].y0) + clip_h[l])
+          sum += clip_w[l];
+      end
+      if (sum > widest) widest = sum;
+    end
+    return widest;
+  endfunction
+
+  function automatic void set_timing(int quads, int lines, int total);
+    hact = quads;
+    vact = lines;
+    htot = total;
+    disp.hact = OUT_QX_W'(hact);
+    disp.vact = OUT_Y_W'(vact);
+    disp.htot = HTOT_W'(htot);
+  endfunction
+
+  // Three layers whose widths add up to the budget, over every line
+  function automatic void budget_layers();
+    int budget = budget_quads();
+    int cut_a = $urandom_range(budget, 0);
+    int cut_b = $urandom_range(budget, 0);
+    int widths[NUM_LAYERS];
+    if (cut_a > cut_b) begin
+      int t = cut_a;
+      cut_a = cut_b;
+      cut_b = t;
+    end
+    widths[0] = cut_a;
+    widths[1] = cut_b - cut_a;
+    widths[2] = budget - cut_b;
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      set_layer(l, widths[l] > 0, $urandom_range(hact - widths[l], 0), 0, widths[l], vact);
+      if ($urandom_range(3, 0) == 0) begin
+        cfg.layer[l].stride = LAYER_STRIDE_W'(32 * $urandom_range(widths[l] + 1, 0));
+      end
+    end
+  endfunction
+
+  int budget_frames;
+  int budget_waits;
+  bit budget_shape_ok;
+
+  task automatic budget_frame(string label);
+    clip();
+    if (widest_line() != budget_quads()) begin
+      fail($sformatf(
+           "%s: %0d quads on the widest line, budget %0d", label, widest_line(), budget_quads()));
+    end
+    token_gain = hact;
+    token_cost = line_clocks();
+    token_cap  = token_cost * 512;
+    waits      = 0;
+    run_frame(0);
+    budget_frames++;
+    budget_waits += int'(waits);
+    $display("  %s: %0d x %0d quads, widths %0d %0d %0d, %0d waits", label, hact, vact, clip_w[0],
+             clip_w[1], clip_w[2], waits);
+  endtask
+
   // ==========================================================================
   // Test sequence
   // ==========================================================================
-  int full_rate_waits[2];
-  int lead;
+  int width_classes_seen;
 
   initial begin
     cycle = 0;
@@ -462,15 +673,16 @@ module tb_layer_fetch;
     token_cost = 1;
     token_gain = 1;
     lead = 0;
+    abort_depth = 0;
+    htot = 0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
 
+    // ------------------------------------------------------------------------
     // Directed placements on a small window
-    hact = 16;
-    vact = 12;
-    disp.hact = OUT_QX_W'(hact);
-    disp.vact = OUT_Y_W'(vact);
+    // ------------------------------------------------------------------------
+    set_timing(16, 12, 20);
     set_layer(0, 1'b1, 0, 0, 1, 1);
     set_layer(1, 1'b1, hact - 1, vact - 1, 1, 1);
     set_layer(2, 1'b1, 0, 0, hact, vact);
@@ -486,12 +698,78 @@ module tb_layer_fetch;
     run_frame(0);
     $display("directed placements: %0d quads checked, %0d errors", quads_checked, errors);
 
+    // ------------------------------------------------------------------------
+    // Width classes on full-size lines, across 4 KB and piece boundaries,
+    // with failing beats in the last read of pieces
+    // ------------------------------------------------------------------------
+    set_timing(768, 4, 780);
+    lat_min = LatencyMin;
+    lat_max = LatencyMax;
+    stall_percent = 10;
+    r_share = 70;
+    set_layer(0, 1'b1, 0, 0, 1, 4);
+    set_layer(1, 1'b1, 100, 0, 3, 4);
+    set_layer(2, 1'b1, 760, 0, 9, 4);
+    below_page(1, 2);
+    below_page(2, 4);
+    clip();
+    err_ranges.delete();
+    fail_quad(2, 1, clip_w[2] - 1);
+    fail_quad(0, 2, 0);
+    run_frame(0);
+    set_layer(0, 1'b1, 10, 0, 16, 4);
+    set_layer(1, 1'b1, 300, 0, 200, 4);
+    set_layer(2, 1'b1, 512, 0, 256, 4);
+    below_page(0, 9);
+    below_page(1, 37);
+    below_page(2, 130);
+    clip();
+    err_ranges.delete();
+    fail_quad(0, 3, 15);
+    fail_quad(1, 0, 199);
+    fail_quad(2, 2, 255);
+    run_frame(0);
+    set_layer(0, 1'b1, 0, 0, 768, 4);
+    set_layer(1, 1'b1, 400, 0, 300, 4);
+    set_layer(2, 1'b1, 100, 0, 640, 4);
+    below_page(0, 200);
+    below_page(1, 250);
+    below_page(2, 3);
+    clip();
+    err_ranges.delete();
+    fail_quad(0, 0, 767);
+    fail_quad(0, 1, 255);
+    fail_quad(0, 3, 256);
+    fail_quad(1, 1, 255);
+    fail_quad(1, 2, 299);
+    fail_quad(2, 2, 511);
+    run_frame(0);
+    set_layer(0, 1'b1, 1, 0, 767, 4);
+    set_layer(1, 1'b1, 0, 1, 257, 3);
+    set_layer(2, 1'b1, 766, 0, 2, 4);
+    below_page(0, 1);
+    below_page(1, 256);
+    clip();
+    err_ranges.delete();
+    fail_quad(0, 0, 511);
+    fail_quad(1, 0, 256);
+    fail_quad(2, 3, 1);
+    run_frame(0);
+    width_classes_seen = 0;
+    foreach (width_seen[c]) if (width_seen[c]) width_classes_seen++;
+    $display(
+        "width classes: %0d of %0d seen, %0d rows across 4 KB, %0d rows across a piece, %0d reads ending at 4 KB, %0d transparent quads, %0d errors",
+        width_classes_seen, WidthClasses, page_rows, piece_rows, split_reads, err_quads, errors);
+    if (width_classes_seen != WidthClasses || page_rows == 0 || piece_rows == 0
+        || split_reads == 0 || err_quads == 0) begin
+      fail("width classes, boundaries or failed pieces not all covered");
+    end
+
+    // ------------------------------------------------------------------------
     // Random placements, latency, stalls and read errors
+    // ------------------------------------------------------------------------
     for (int f = 0; f < 80; f++) begin
-      hact = $urandom_range(48, 4);
-      vact = $urandom_range(24, 2);
-      disp.hact = OUT_QX_W'(hact);
-      disp.vact = OUT_Y_W'(vact);
+      set_timing($urandom_range(48, 4), $urandom_range(24, 2), 0);
       random_layers();
       random_errors($urandom_range(3, 0));
       lat_min = $urandom_range(40, 1);
@@ -503,70 +781,138 @@ module tb_layer_fetch;
     $display(
         "random frames: %0d quads checked, %0d layer quads (%0d transparent), %0d failed reads, %0d aborts, %0d errors",
         quads_checked, layer_quads, err_quads, failed_total, aborted_frames, errors);
+    $display("read order: %0d reads, %0d completed ahead of an older read, %0d beats interleaved",
+             reads_total, reordered, interleaved);
+    if (reordered == 0 || interleaved == 0) fail("reads never reordered or interleaved");
 
-    // Rows wider than one unit, with a failing beat in the middle unit
-    hact = 600;
-    vact = 3;
-    disp.hact = OUT_QX_W'(hact);
-    disp.vact = OUT_Y_W'(vact);
-    set_layer(0, 1'b1, 0, 0, 600, 3);
-    set_layer(1, 1'b1, 40, 1, 520, 2);
-    set_layer(2, 1'b0, 0, 0, 0, 0);
-    clip();
-    err_ranges.delete();
-    begin
-      range_t r;
-      r.lo = quad_address(0, 1, 300);
-      r.hi = r.lo + 32;
-      err_ranges.push_back(r);
+    // ------------------------------------------------------------------------
+    // Aborts with several reads in flight on one ID, each followed by a
+    // checked frame
+    // ------------------------------------------------------------------------
+    set_timing(64, 40, 0);
+    lat_min = LatencyMax - 40;
+    lat_max = LatencyMax;
+    stall_percent = 0;
+    r_share = 60;
+    abort_depth_seen = 0;
+    for (int a = 0; a < 3; a++) begin
+      set_layer(0, 1'b1, 0, 0, 1 + 20 * a, vact);
+      set_layer(1, 1'b1, 10, 3, 2, vact);
+      set_layer(2, a != 1, 30, 0, 33, vact);
+      random_errors(3);
+      abort_depth = 6 + 2 * a;
+      run_frame(100 + 300 * a);
+      abort_depth = 0;
+      set_layer(0, 1'b1, 5, 0, 20, vact);
+      set_layer(1, 1'b1, 0, 0, 64, vact);
+      set_layer(2, 1'b1, 40, 2, 24, 10);
+      random_errors(2);
+      run_frame(0);
     end
-    stall_percent = 10;
-    run_frame(0);
-    $display("wide rows: %0d errors", errors);
+    $display("aborts: %0d reads in flight on one ID at an abort at most, %0d errors",
+             abort_depth_seen, errors);
+    if (abort_depth_seen < 6) fail("no abort with several reads in flight on one ID");
 
-    // Full rate, paced like the display, R channel half taken by tile data
+    // ------------------------------------------------------------------------
+    // Reset in mid-frame, and a flush in the first clock after it
+    // ------------------------------------------------------------------------
+    set_timing(48, 30, 0);
+    set_layer(0, 1'b1, 0, 0, 20, vact);
+    set_layer(1, 1'b1, 10, 0, 30, vact);
+    set_layer(2, 1'b1, 40, 0, 8, vact);
+    err_ranges.delete();
+    lat_min = LatencyMin;
+    lat_max = LatencyMax;
+    r_share = 50;
+    wait_idle();
+    clip();
+    @(posedge clk);
+    frame_if.flush <= 1'b1;
+    @(posedge clk);
+    frame_if.flush <= 1'b0;
+    frame_if.run   <= 1'b1;
+    repeat (300) @(posedge clk);
+    cons_line   <= 0;
+    cons_q      <= 0;
+    cons_active <= 1'b1;
+    repeat (2500) @(posedge clk);
+    if (reads.size() < 2) fail("reset in mid-frame with fewer than two reads in flight");
+    rst_n <= 1'b0;
+    cons_active <= 1'b0;
+    frame_if.run <= 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    frame_if.flush <= 1'b1;
+    set_layer(0, 1'b1, 3, 1, 17, vact);
+    set_layer(1, 1'b1, 0, 0, 48, vact - 1);
+    set_layer(2, 1'b1, 47, 2, 1, vact);
+    run_frame(0, 1'b1);
+    $display("reset in mid-frame: next frame checked, %0d errors", errors);
+
+    // ------------------------------------------------------------------------
+    // Layer budget at full rate, paced like the display, R channel half
+    // taken by tile data, latency 150 ns to 1 us
+    // ------------------------------------------------------------------------
+    for (int l = 0; l < NUM_LAYERS; l++) in_flight_max[l] = 0;
     stall_percent = 0;
     paced = 1'b1;
     r_share = 50;
-    lat_min = 48;
-    lat_max = 320;
+    lat_min = LatencyMin;
+    lat_max = LatencyMax;
     err_ranges.delete();
     lead = 2000;
+    budget_frames = 0;
+    budget_waits = 0;
 
-    // 768 x 768 window: 192 quads in 269 core clocks, layers 64 quads a line
-    hact = 192;
-    vact = 48;
-    disp.hact = OUT_QX_W'(hact);
-    disp.vact = OUT_Y_W'(vact);
-    token_gain = 192;
-    token_cost = 269;
-    token_cap = 269 * 512;
-    set_layer(0, 1'b1, 0, 0, 32, vact);
-    set_layer(1, 1'b1, 150, 0, 16, vact);
-    set_layer(2, 1'b1, 20, 0, 16, vact);
-    waits = 0;
-    run_frame(0);
-    full_rate_waits[0] = int'(waits);
+    // 768 x 768 window, 64 quads a line
+    set_timing(192, 64, 195);
+    set_layer(0, 1'b1, 0, 0, 24, vact);
+    set_layer(1, 1'b1, 10, 0, 20, vact);
+    set_layer(2, 1'b1, 20, 0, 20, vact);
+    budget_frame("window, three overlapping narrow layers");
+    set_layer(0, 1'b1, 128, 0, 64, vact);
+    set_layer(1, 1'b0, 0, 0, 0, 0);
+    set_layer(2, 1'b0, 0, 0, 0, 0);
+    below_page(0, 30);
+    budget_frame("window, one layer");
+    set_layer(0, 1'b1, 191, 0, 1, vact);
+    set_layer(1, 1'b1, 0, 0, 1, vact);
+    set_layer(2, 1'b1, 60, 0, 62, vact);
+    budget_frame("window, one-quad rows");
+    for (int f = 0; f < 3; f++) begin
+      budget_layers();
+      budget_frame("window, random");
+    end
 
-    // Full size line: 768 quads in 1,075 core clocks, layers 256 quads a line
-    hact = 768;
-    vact = 16;
-    disp.hact = OUT_QX_W'(hact);
-    disp.vact = OUT_Y_W'(vact);
-    token_gain = 768;
-    token_cost = 1075;
-    token_cap = 1075 * 512;
+    // Full-size lines, 256 quads a line
+    set_timing(768, 20, 780);
     set_layer(0, 1'b1, 100, 0, 128, vact);
     set_layer(1, 1'b1, 500, 0, 64, vact);
     set_layer(2, 1'b1, 140, 0, 64, vact);
-    waits = 0;
-    run_frame(0);
-    full_rate_waits[1] = int'(waits);
+    budget_frame("full size, three layers");
+    set_layer(0, 1'b1, 512, 0, 256, vact);
+    set_layer(1, 1'b0, 0, 0, 0, 0);
+    set_layer(2, 1'b0, 0, 0, 0, 0);
+    below_page(0, 100);
+    budget_frame("full size, one piece a line");
+    set_layer(0, 1'b1, 0, 0, 86, vact);
+    set_layer(1, 1'b1, 20, 0, 85, vact);
+    set_layer(2, 1'b1, 40, 0, 85, vact);
+    for (int l = 0; l < NUM_LAYERS; l++) below_page(l, 10 + 30 * l);
+    budget_frame("full size, overlapping");
+    for (int f = 0; f < 2; f++) begin
+      budget_layers();
+      budget_frame("full size, random");
+    end
+
     $display(
-        "full rate, latency 150 ns to 1 us, R channel half busy: %0d waits (window), %0d waits (full-size line)",
-        full_rate_waits[0], full_rate_waits[1]);
-    if (full_rate_waits[0] != 0 || full_rate_waits[1] != 0) begin
-      fail("compositor waited on a layer at full rate");
+        "layer budget, latency 150 ns to 1 us, R channel half busy: %0d frames, %0d waits, reads in flight per layer at most %0d %0d %0d",
+        budget_frames, budget_waits, in_flight_max[0], in_flight_max[1], in_flight_max[2]);
+    if (budget_waits != 0) fail("compositor waited on a layer inside the budget");
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      if (in_flight_max[l] < 2 || in_flight_max[l] > ReadsMax) begin
+        fail($sformatf("layer %0d had at most %0d reads in flight", l + 1, in_flight_max[l]));
+      end
     end
 
     if (errors == 0 && quads_checked > 0) $display("PASS %0d quads checked", quads_checked);
