@@ -60,6 +60,7 @@ class EyeDescription:
         self.registers = {}
         self.poses = []
         self.errors = []
+        self.layer_errors = []
 
 
 class CaseDescription:
@@ -247,6 +248,11 @@ def parse_line(case, key, words):
                 step += 1
     elif key in ('err_tiles', 'err_hdr'):
         eye.errors.append((key, int(rest[0]), int(rest[1]), rest[2], int(rest[3]), int(rest[4])))
+    elif key == 'err_layer':
+        layer, row, piece, read = (int(word) for word in rest[0:4])
+        beat = None if rest[4] == 'all' else int(rest[4])
+        eye.layer_errors.append((layer, row, piece, read, beat, rest[5], int(rest[6]),
+                                 int(rest[7])))
     else:
         raise CaseError('unknown key %r' % key)
 
@@ -328,6 +334,31 @@ def align(value, boundary):
     return -(-value // boundary) * boundary
 
 
+def layer_error_range(geometry, error, output_width, lines):
+    """Byte range of one read, or one beat of it, of a visible layer row."""
+    layer, row, piece, read, beat = error[:5]
+    if layer not in geometry:
+        raise CaseError('err_layer names layer %d, which the eye does not enable' % layer)
+    base, stride, settings = geometry[layer]
+    quads, rows = pa_ref.visible_layer(settings, output_width, lines)
+    if not 0 <= row < rows:
+        raise CaseError('err_layer row %d of layer %d is not visible' % (row, layer))
+    address = base + row * stride
+    reads = [burst for burst in pa_ref.layer_bursts(address, quads)
+             if burst[0] // pa_ref.LAYER_PIECE_QUADS == piece]
+    try:
+        first_quad, beats = reads[read]
+        first_beat, last_beat = (0, beats - 1) if beat is None else (beat % beats, beat % beats)
+        if beat is not None and not -beats <= beat < beats:
+            raise IndexError
+    except IndexError:
+        raise CaseError('err_layer read %d beat %s of piece %d of layer %d row %d does not exist'
+                        % (read, beat, piece, layer, row))
+    low = address + pa_ref.WORD_BYTES * (first_quad + first_beat)
+    high = address + pa_ref.WORD_BYTES * (first_quad + last_beat + 1)
+    return low, high
+
+
 def build_eye(case, eye, content_directory, rng):
     width, height = case.source
     hact, _, vact, _, _ = case.display
@@ -370,15 +401,20 @@ def build_eye(case, eye, content_directory, rng):
     for name in pa_ref.SHADOW_REGISTERS:
         registers.setdefault(name, 0)
     registers['PREFETCH'] = DEFAULT_PREFETCH
+    geometry = {}
     for layer_index, quad_x, line, quads, lines, _ in eye.layers:
         base = layer_base + (layer_index - 1) * layer_stride * vact
+        geometry[layer_index] = (base, layer_stride, {
+            'quad_x': quad_x, 'line': line, 'quads': quads, 'lines': lines})
         prefix = 'LAYER%d_' % layer_index
         registers.update({
             prefix + 'CTRL': 1, prefix + 'BASE_LO': base & 0xFFFFFFE0,
             prefix + 'BASE_HI': base >> 32, prefix + 'STRIDE': layer_stride,
             prefix + 'POS': quad_x | (line << 16), prefix + 'SIZE': quads | (lines << 16)})
+        # Rows below the active area are never read, and the area of a layer
+        # holds only as many rows as the window has lines
         pixels = layer_rows(layer_index, quads, lines)
-        for row in range(lines):
+        for row in range(min(lines, max(0, vact - line))):
             memory.write(base + row * layer_stride,
                          np.frombuffer(pixels[row].tobytes(), dtype=np.uint8))
     registers.update(eye.registers)
@@ -392,6 +428,11 @@ def build_eye(case, eye, content_directory, rng):
         else:
             low = hdr_base + pa_ref.SECTOR_BYTES * first
             high = hdr_base + pa_ref.SECTOR_BYTES * (last + 1)
+        lines.append('err %d %x %x %s %d %d' % (eye.eye, low, high, response,
+                                                first_frame, last_frame))
+    for error in eye.layer_errors:
+        low, high = layer_error_range(geometry, error, output_width, vact)
+        response, first_frame, last_frame = error[5:]
         lines.append('err %d %x %x %s %d %d' % (eye.eye, low, high, response,
                                                 first_frame, last_frame))
 

@@ -17,6 +17,8 @@ AMBIGUOUS_SWAP_CLOCKS = 2
 ACCURACY_SHARE        = 0.999
 ACCURACY_MAX_ERROR    = 2
 TILE_READ_IDS         = 48
+LAYER_ID_BASE         = 57
+UNUSED_IDS            = (61, 62)
 DEFAULT_PREFETCH      = 4
 
 
@@ -384,6 +386,68 @@ def prefetch_lead(reads, frame, first_use, settings, output_width, target):
             int((use[start:] - panel[start:]).min()))
 
 
+def expected_layer_reads(layer, output_width, lines):
+    """Reads of one frame of a layer as a count per (address, beats)."""
+    quads, rows = pa_ref.visible_layer(layer, output_width, lines)
+    expected = {}
+    if quads == 0:
+        return expected
+    for row in range(rows):
+        address = layer['base'] + row * layer['stride']
+        for quad, beats in pa_ref.layer_bursts(address, quads):
+            key = (address + pa_ref.WORD_BYTES * quad, beats)
+            expected[key] = expected.get(key, 0) + 1
+    return expected
+
+
+def layer_read_check(reads, frame, settings, output_width, lines, complete=True):
+    """Layer reads of a frame against section 10.1.2, or None without layers.
+
+    An aborted frame stops reading, so with complete clear the reads that
+    are missing at its end are not counted against it.
+    """
+    rows = reads[reads[:, 0] == frame]
+    unused = rows[np.isin(rows[:, 3], UNUSED_IDS)]
+    layer_rows = rows[(rows[:, 3] > LAYER_ID_BASE) & (rows[:, 3] <= LAYER_ID_BASE +
+                                                      pa_ref.LAYER_COUNT)]
+    enabled = {layer['index']: layer for layer in settings.layers}
+    if not enabled and not len(layer_rows) and not len(unused):
+        return None
+    problems = []
+    if len(unused):
+        problems.append('%d reads on ID %d, which is never issued' % (len(unused), unused[0, 3]))
+    total = 0
+    for index in range(1, pa_ref.LAYER_COUNT + 1):
+        expected = {}
+        if index in enabled:
+            expected = expected_layer_reads(enabled[index], output_width, lines)
+        got = {}
+        first_extra = None
+        for row in layer_rows[layer_rows[:, 3] == LAYER_ID_BASE + index]:
+            key = (int(row[4]), int(row[5]))
+            got[key] = got.get(key, 0) + 1
+            if first_extra is None and got[key] > expected.get(key, 0):
+                first_extra = row
+        total += sum(got.values())
+        missing = []
+        if complete:
+            missing = sorted(key for key in expected if expected[key] > got.get(key, 0))
+        if first_extra is not None or missing:
+            detail = 'layer %d (ID %d): %d reads, expected %d' % (
+                index, LAYER_ID_BASE + index, sum(got.values()), sum(expected.values()))
+            if first_extra is not None:
+                detail += ', first unexpected %x x %d beats at panel line %d' % (
+                    first_extra[4], first_extra[5], first_extra[1])
+            if missing:
+                detail += ', lowest missing %x x %d beats' % missing[0]
+            problems.append(detail)
+    if problems:
+        return False, '; '.join(problems)
+    if not complete:
+        return True, '%d layer reads up to the abort, each a burst of section 10.1.2' % total
+    return True, '%d layer reads, every visible quad once, bursts as section 10.1.2' % total
+
+
 # ------------------------------------------------------------------------------
 # Main
 # ------------------------------------------------------------------------------
@@ -449,7 +513,7 @@ class Comparer:
         if check == 'stream':
             self.run_stream(eye, frame, tables)
             return
-        if check not in ('exact', 'underflow', 'accuracy'):
+        if check not in ('exact', 'underflow', 'accuracy', 'exact_or_underflow'):
             self.report(eye, frame, check, False, 'unknown check')
             return
         path = os.path.join(self.dump_directory, 'eye%d_frame%d.hex' % (eye, frame))
@@ -472,24 +536,42 @@ class Comparer:
             expected, footprint = pa_ref.render_frame(
                 self.memory(eye), registers, poses, case.output_width, case.lines, errors,
                 want_footprint=True, source=source)
+            underflowed = False
             if check == 'exact':
                 passed, detail = check_exact(got, expected)
+            elif check == 'exact_or_underflow':
+                passed, detail = check_exact(got, expected)
+                if not passed:
+                    underflows = tables['counters'].get((frame, 'UNDERFLOWS'))
+                    partial, partial_detail = check_underflow(got, expected,
+                                                              settings.fallback_color)
+                    if partial and underflows:
+                        passed, detail, underflowed = True, partial_detail, True
+                    else:
+                        detail += ', UNDERFLOWS %s' % underflows
             elif check == 'underflow':
                 passed, detail = check_underflow(got, expected, settings.fallback_color)
             else:
                 passed, detail = check_accuracy(got, expected)
-            outcomes.append((passed, detail, footprint, registers))
+            outcomes.append((passed, detail, footprint, registers, underflowed))
             if passed:
                 break
-        passed, detail, footprint, registers = outcomes[-1]
+        passed, detail, footprint, registers, underflowed = outcomes[-1]
         if len(candidates) > 1:
             detail += ' (shadow set %d of %d allowed)' % (len(outcomes), len(candidates))
         self.report(eye, frame, check, passed, detail)
         self.figures.setdefault(eye, []).append('f%d %s' % (frame, 'ok' if passed else 'FAIL'))
         if check == 'accuracy':
             self.figures[eye].append(detail.split(' (')[0])
-        if check != 'underflow' and self.with_traffic:
+        if check != 'underflow' and not underflowed and self.with_traffic:
             self.traffic(eye, frame, registers, poses, footprint, tables)
+        elif self.with_traffic:
+            checked = layer_read_check(tables['reads'], frame, pa_ref.EyeSettings(registers),
+                                       case.output_width, case.lines, complete=False)
+            if checked is not None:
+                self.report(eye, frame, 'layer_reads', checked[0], checked[1])
+                if not checked[0]:
+                    self.figures[eye].append('layer reads FAIL')
 
     def run_stream(self, eye, frame, tables):
         # Whole frame without underflow, pixels left uncompared
@@ -550,8 +632,8 @@ class Comparer:
                            '' if limit is None else ' (limit %.2f)' % limit))
             self.figures.setdefault(eye, []).append('amp %.3f' % ratio)
 
-        # Counter figure, read by the CPU model at line 2 of the next frame, so
-        # it holds the first blanking lines of the next frame as well
+        # Counter figures, read by the CPU model from the start of the next
+        # frame, ahead of its prefetch
         counters = tables['counters']
         beats = counters.get((frame, 'TILE_BEATS'))
         sectors = counters.get((frame, 'HDR_READS'))
@@ -560,10 +642,34 @@ class Comparer:
         elif footprint_bytes:
             ratio = pa_ref.SECTOR_BYTES * (beats + sectors) / footprint_bytes
             self.report(eye, frame, 'counters', None,
-                        'TILE_BEATS %d, HDR_READS %d, amplification %.4f (to line 2 of the '
-                        'next frame), PREFETCH_FILLS %d, PF_LATE %d' % (
+                        'TILE_BEATS %d, HDR_READS %d, amplification %.4f, PREFETCH_FILLS %d, '
+                        'PF_LATE %d' % (
                             beats, sectors, ratio, counters.get((frame, 'PREFETCH_FILLS'), 0),
                             counters.get((frame, 'PF_LATE'), 0)))
+        misses = counters.get((frame, 'MISSES'))
+        fills = counters.get((frame, 'PREFETCH_FILLS'))
+        retries = counters.get((frame, 'PF_RETRIES'))
+        lost = counters.get((frame, 'PF_RETRY_LOST'))
+        if None in (misses, fills, retries, lost):
+            self.report(eye, frame, 'prefetch', False,
+                        'MISSES, PREFETCH_FILLS, PF_RETRIES or PF_RETRY_LOST not read back')
+        else:
+            uncovered = misses / (misses + fills) if misses + fills else 0.0
+            self.report(eye, frame, 'prefetch', None,
+                        'MISSES %d, PREFETCH_FILLS %d, uncovered MISSES / (MISSES + '
+                        'PREFETCH_FILLS) = %.4f, PF_LOOKUPS %d, PF_RETRIES %d, PF_RETRY_LOST %d'
+                        % (misses, fills, uncovered, counters.get((frame, 'PF_LOOKUPS'), 0),
+                           retries, lost))
+            self.figures.setdefault(eye, []).append(
+                'uncovered %.4f retries %d lost %d' % (uncovered, retries, lost))
+
+        # Layer reads, from the read log
+        checked = layer_read_check(tables['reads'], frame, settings, case.output_width,
+                                   case.lines)
+        if checked is not None:
+            self.report(eye, frame, 'layer_reads', checked[0], checked[1])
+            if not checked[0]:
+                self.figures.setdefault(eye, []).append('layer reads FAIL')
 
         # Lead, from the tile read addresses against the panel position
         prefetch = registers.get('PREFETCH', DEFAULT_PREFETCH) & 0xF

@@ -584,6 +584,7 @@ class EyeSettings:
             position = registers.get(prefix + 'POS', 0)
             size = registers.get(prefix + 'SIZE', 0)
             self.layers.append({
+                'index': layer,
                 'base': address40(registers, prefix + 'BASE', 0xFFFFFFE0),
                 'stride': registers.get(prefix + 'STRIDE', 0) & 0xFFE0,
                 'quad_x': position & 0x3FF,
@@ -785,6 +786,33 @@ def blend_layer(color, layer_rgb, layer_alpha):
 
 
 LAYER_PIECE_QUADS = 256
+LAYER_BURST_BEATS = 16
+PAGE_BYTES        = 4096
+
+
+def layer_bursts(row_address, quads):
+    """Reads of one visible row as (first quad, beats), section 10.1.2.
+
+    A burst holds 16 beats unless it ends early at the end of the row, at a
+    4 KB boundary or at the end of a 256-quad piece.
+    """
+    bursts = []
+    quad = 0
+    while quad < quads:
+        address = row_address + WORD_BYTES * quad
+        piece_end = (quad // LAYER_PIECE_QUADS + 1) * LAYER_PIECE_QUADS
+        beats = min(LAYER_BURST_BEATS, (PAGE_BYTES - address % PAGE_BYTES) // WORD_BYTES,
+                    piece_end - quad, quads - quad)
+        bursts.append((quad, beats))
+        quad += beats
+    return bursts
+
+
+def visible_layer(layer, output_width, lines):
+    """Visible quads per row and visible rows of a layer, section 10.1.1."""
+    quads = max(0, min(layer['quads'], output_width // 4 - layer['quad_x']))
+    rows = max(0, min(layer['lines'], lines - layer['line']))
+    return quads, rows
 
 
 def read_layer_rows(memory, layer, first_line, line_count, error_ranges=(), output_width=None):

@@ -679,6 +679,77 @@ def layer_row_pieces():
 
 
 @test
+def layer_bursts_and_reads():
+    import pa_case
+    base, stride, quads, rows = 0x21000 - 64, 24608, 300, 3
+    layer = {'index': 2, 'base': base, 'stride': stride, 'quad_x': 468, 'line': 0,
+             'quads': quads + 40, 'lines': rows + 5}
+    visible, visible_rows = pa_ref.visible_layer(layer, 3072, rows)
+    check((visible, visible_rows) == (300, 3), 'visible part %s' % ((visible, visible_rows),))
+
+    # Bursts cover the row once and end only at 16 beats or at a boundary
+    for row in range(rows):
+        address = base + row * stride
+        bursts = pa_ref.layer_bursts(address, quads)
+        quad = 0
+        for first, beats in bursts:
+            check(first == quad and 1 <= beats <= 16, 'burst %d x %d' % (first, beats))
+            start = address + 32 * first
+            end = start + 32 * beats
+            check(start // 4096 == (end - 1) // 4096, 'burst %x crosses 4 KB' % start)
+            check(first // 256 == (first + beats - 1) // 256, 'burst %d crosses a piece' % first)
+            check(beats == 16 or end % 4096 == 0 or (first + beats) % 256 == 0 or
+                  first + beats == quads, 'burst %d x %d ends early without a boundary' % (
+                      first, beats))
+            quad += beats
+        check(quad == quads, 'row %d bursts cover %d quads' % (row, quad))
+    first, beats = pa_ref.layer_bursts(base, quads)[0]
+    check(beats == 2, 'first burst must stop at the 4 KB boundary, got %d beats' % beats)
+
+    # Error range of the last read of piece 0 and of one beat of piece 1
+    geometry = {2: (base, stride, layer)}
+    low, high = pa_case.layer_error_range(geometry, (2, 1, 0, -1, None), 3072, rows)
+    last = [burst for burst in pa_ref.layer_bursts(base + stride, quads) if burst[0] < 256][-1]
+    check((low, high) == (base + stride + 32 * last[0], base + stride + 32 * 256),
+          'last read of piece 0 is %x to %x' % (low, high))
+    low, high = pa_case.layer_error_range(geometry, (2, 1, 1, -1, -1), 3072, rows)
+    check((low, high) == (base + stride + 32 * 299, base + stride + 32 * 300),
+          'last beat of piece 1 is %x to %x' % (low, high))
+    for bad in ((2, 3, 0, 0, None), (2, 0, 2, 0, None), (1, 0, 0, 0, None), (2, 0, 0, 0, 40)):
+        try:
+            pa_case.layer_error_range(geometry, bad, 3072, rows)
+            raise AssertionError('err_layer %s must be refused' % (bad,))
+        except pa_case.CaseError:
+            pass
+
+    # Read log check: the expected bursts pass, every deviation fails
+    settings = pa_ref.EyeSettings({'LAYER2_CTRL': 1, 'LAYER2_BASE_LO': base,
+                                   'LAYER2_STRIDE': stride,
+                                   'LAYER2_POS': layer['quad_x'],
+                                   'LAYER2_SIZE': layer['quads'] | (layer['lines'] << 16)})
+    log = []
+    for row in range(rows):
+        for first, beats in pa_ref.layer_bursts(base + row * stride, quads):
+            log.append([4, row - 5, 10, 59, base + row * stride + 32 * first, beats])
+    log = np.array(log, dtype=np.int64)
+    passed, detail = pa_compare.layer_read_check(log, 4, settings, 3072, rows)
+    check(passed, 'expected layer reads must pass: %s' % detail)
+    check(pa_compare.layer_read_check(log, 3, pa_ref.EyeSettings({}), 3072, rows) is None,
+          'a frame without layers and reads has no layer check')
+    wrong_id = log.copy()
+    wrong_id[3, 3] = 58
+    split = np.vstack([log[:7], [4, 0, 0, 59, log[7, 4], 1], [4, 0, 0, 59, log[7, 4] + 32,
+                                                              log[7, 5] - 1], log[8:]])
+    unused = np.vstack([log, [[4, 0, 0, 61, base, 1]]])
+    for name, reads in (('missing read', log[1:]), ('read twice', np.vstack([log, log[:1]])),
+                        ('wrong layer ID', wrong_id), ('split burst', split),
+                        ('ID 61', unused)):
+        passed, detail = pa_compare.layer_read_check(reads, 4, settings, 3072, rows)
+        check(not passed, '%s not caught: %s' % (name, detail))
+    return '%d reads' % len(log)
+
+
+@test
 def layer_disable_and_order():
     size = 16
     image = np.full((size, size, 3), 300, dtype=np.int64)
@@ -901,6 +972,31 @@ def compare_tool():
                 check(code == 0 and 'stream     PASS' in text, 'stream frame must pass:\n' + text)
             else:
                 check(code != 0 and 'stream     FAIL' in text, '%s not caught:\n%s' % (name, text))
+                caught += 1
+
+        # Exact or underflow: either outcome passes, an unreported underflow fails
+        budget_case = os.path.join(directory, 'budget_case')
+        shutil.copytree(case_directory, budget_case)
+        case_text = os.path.join(budget_case, 'case.txt')
+        with open(case_text) as handle:
+            text = handle.read()
+        with open(case_text, 'w') as handle:
+            handle.write(text.replace('expect 0 2 underflow', 'expect 0 2 exact_or_underflow'))
+        for name, mutate, counter, good in (('budget_exact', None, 0, True),
+                                            ('budget_underflow', underflow, 1, True),
+                                            ('budget_unreported', underflow, 0, False)):
+            dumps = os.path.join(directory, name)
+            os.makedirs(dumps)
+            write_dumps(comparer, dumps, slices, mutate)
+            with open(os.path.join(dumps, 'eye0_counters.txt'), 'w') as handle:
+                handle.write('2 UNDERFLOWS %d\n' % counter)
+            code, text = run_compare(budget_case, dumps)
+            if good:
+                check(code == 0 and 'exact_or_underflow PASS' in text,
+                      '%s must pass:\n%s' % (name, text))
+            else:
+                check(code != 0 and 'exact_or_underflow FAIL' in text,
+                      '%s not caught:\n%s' % (name, text))
                 caught += 1
     return '%d injected faults caught' % caught
 

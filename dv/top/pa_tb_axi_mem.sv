@@ -23,6 +23,9 @@ package pa_tb_mem_pkg;
   int mem_pending[EYES];
   longint mem_busy_ps[EYES];
 
+  // Largest number of reads in flight seen on each layer ID
+  int mem_layer_peak[EYES][LAYERS];
+
   // Start address and frame of every failed mesh and layer read
   longint mem_failed_mesh[EYES][$];
   int mem_failed_mesh_frame[EYES][$];
@@ -111,9 +114,11 @@ module pa_tb_axi_mem
     resp_e resp[16];
   endclass
 
+  // Reads in the order of their address handshakes. Only the oldest read of
+  // an ID may send beats.
   pa_tb_read pending[$];
   pa_tb_read current;
-  bit id_busy[64];
+  int id_reads[AXI_IDS];
 
   pa_tb_rng rng;
   pa_tb_eye_cfg cfg;
@@ -161,7 +166,8 @@ module pa_tb_axi_mem
     beat_out = 1'b0;
     current = null;
     stall_until_ps = 0;
-    foreach (id_busy[i]) id_busy[i] = 1'b0;
+    foreach (id_reads[i]) id_reads[i] = 0;
+    for (int layer = 0; layer < LAYERS; layer++) mem_layer_peak[EYE][layer] = 0;
     clear_counts();
     mem_busy_ps[EYE] = 0;
 
@@ -229,7 +235,19 @@ module pa_tb_axi_mem
     if (arlen > 8'd15) tb_error($sformatf("%s longer than 16 beats", ar_text()));
     if (int'(araddr[11:0]) + 32 * beats > 4096)
       tb_error($sformatf("%s crosses a 4 KB boundary", ar_text()));
-    if (id_busy[arid]) tb_error($sformatf("%s reuses an outstanding ID", ar_text()));
+    if (arid >= ID_UNUSED_FIRST && arid <= ID_UNUSED_LAST)
+      tb_error($sformatf("%s uses an ID that is never issued", ar_text()));
+    else if (client == CLIENT_LAYER) begin
+      if (id_reads[arid] >= LAYER_READS_MAX)
+        tb_error($sformatf(
+                 "%s makes %0d reads in flight on its layer ID, at most %0d",
+                 ar_text(),
+                 id_reads[arid] + 1,
+                 LAYER_READS_MAX
+                 ));
+    end else if (id_reads[arid] > 0) begin
+      tb_error($sformatf("%s reuses an outstanding ID", ar_text()));
+    end
     case (client)
       CLIENT_TILE: begin
         if (beats > 8) tb_error($sformatf("%s tile read over 8 beats", ar_text()));
@@ -268,7 +286,10 @@ module pa_tb_axi_mem
         if (!injected) tb_error($sformatf("%s beat %0d outside the eye memory", ar_text(), beat));
       end
     end
-    id_busy[read.id] = 1'b1;
+    id_reads[read.id]++;
+    if (client == CLIENT_LAYER && read.id >= ID_LAYER_FIRST && read.id <= ID_LAYER_LAST &&
+        id_reads[read.id] > mem_layer_peak[EYE][read.id-ID_LAYER_FIRST])
+      mem_layer_peak[EYE][read.id-ID_LAYER_FIRST] = id_reads[read.id];
     pending.push_back(read);
     mem_reads[EYE][int'(client)]++;
     mem_pending[EYE]++;
@@ -280,22 +301,27 @@ module pa_tb_axi_mem
   // Response scheduling
   // ==========================================================================
 
+  // A read may start once it is the oldest of its ID, so the reads of one
+  // ID return in issue order while IDs reorder and interleave freely.
   function automatic pa_tb_read pick_read();
     pa_tb_read candidates[$];
+    bit id_seen[AXI_IDS];
     longint now = now_ps();
     bit unstarted_taken = 1'b0;
 
     if (!cfg.interleave && current != null) return current;
 
     foreach (pending[i]) begin
+      bit oldest = !id_seen[pending[i].id];
+      id_seen[pending[i].id] = 1'b1;
       if (pending[i].sent > 0) begin
         candidates.push_back(pending[i]);
       end else if (cfg.reorder) begin
-        if (pending[i].ready_ps <= now) candidates.push_back(pending[i]);
+        if (oldest && pending[i].ready_ps <= now) candidates.push_back(pending[i]);
       end else if (!unstarted_taken) begin
         // In order: only the oldest unstarted read may begin
         unstarted_taken = 1'b1;
-        if (pending[i].ready_ps <= now) candidates.push_back(pending[i]);
+        if (oldest && pending[i].ready_ps <= now) candidates.push_back(pending[i]);
       end
     end
     if (candidates.size() == 0) return null;
@@ -347,7 +373,7 @@ module pa_tb_axi_mem
           mem_failed_layer_frame[EYE].push_back(current.frame);
         end
       end
-      id_busy[current.id] = 1'b0;
+      id_reads[current.id]--;
       mem_pending[EYE]--;
       foreach (pending[i]) begin
         if (pending[i] == current) begin
@@ -407,7 +433,7 @@ module pa_tb_axi_mem
         pending.delete();
         current  = null;
         beat_out = 1'b0;
-        foreach (id_busy[i]) id_busy[i] = 1'b0;
+        foreach (id_reads[i]) id_reads[i] = 0;
         stall_until_ps = 0;
         clear_counts();
         mem_busy_ps[EYE] = now_ps();
@@ -437,6 +463,12 @@ module pa_tb_axi_mem
     end
     reset_seen_prev = reset_seen;
     reset_seen = rst_n;
+  end
+
+  final begin
+    if (case_loaded)
+      $display("eye %0d reads in flight per layer ID, most seen: %0d %0d %0d", EYE,
+               mem_layer_peak[EYE][0], mem_layer_peak[EYE][1], mem_layer_peak[EYE][2]);
   end
 
 endmodule

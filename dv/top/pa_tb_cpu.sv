@@ -124,6 +124,7 @@ module pa_tb_cpu
         ctrl_eye_en[e] = 1'b0;
         ctrl_eye_change_ps[e] = now_ps();
         counters_cleared[e] = 1'b1;
+        soft_cleared[e] = 1'b0;
         pending_commit[e] = 1'b0;
         restart_counts(e, 1'b1);
         irq_seen[e] = '0;
@@ -693,19 +694,43 @@ module pa_tb_cpu
   // Frame service: shadow commits, counters and expectations
   // ==========================================================================
 
+  // Counters are read in this order so that a counter bounded by others is
+  // read before them, and the bound holds although the reads are spread over
+  // many clocks. The cache counters come first, ahead of the next frame's
+  // prefetch.
+  function automatic int counter_at(int position);
+    localparam int FIRST = 6;
+    int first[FIRST] = '{23, 24, 16, 15, 14, 20};
+    int rest = position - FIRST;
+    if (position < FIRST) return first[position];
+    for (int k = 0; k < ALL_COUNTERS; k++) begin
+      bit listed = 1'b0;
+      foreach (first[j]) if (first[j] == k) listed = 1'b1;
+      if (listed) continue;
+      if (rest == 0) return k;
+      rest--;
+    end
+    return -1;
+  endfunction
+
   task automatic read_counters(int frame, output bit ok);
     bit [31:0] value;
+    longint absolute[ALL_COUNTERS];
     for (int e = 0; e < EYES; e++) begin
-      for (int k = 0; k < COUNTERS; k++) begin
+      for (int position = 0; position < COUNTERS; position++) begin
+        int k = counter_at(position);
         reg_read(eye_base(e) + EYE_COUNTER0 + 16'(4 * k), value, ok);
         if (!ok) return;
+        absolute[k] = longint'(value);
         if (counters_cleared[e]) counter_delta[frame_key(e, frame)*32+k] = longint'(value);
         else counter_delta[frame_key(e, frame)*32+k] = longint'(32'(value - counter_last[e][k]));
         counter_last[e][k] = value;
+      end
+      for (int k = 0; k < COUNTERS; k++)
         $fwrite(counters_fd[e], "%0d %s %0d\n", frame, counter_name(k), counter_delta[frame_key(
                 e, frame)*32+k]);
-      end
       counters_cleared[e] = 1'b0;
+      check_prefetch_relations(e, frame, absolute, "at the frame start");
     end
   endtask
 
@@ -757,6 +782,32 @@ module pa_tb_cpu
           tb_error($sformatf("%s UNDERFLOW_PIXELS grew by %0d", name, pixels));
         if (aborts < 1) tb_error($sformatf("%s underflow not counted in ABORTS", name));
         if (irqs < 1) tb_error($sformatf("%s UNDERFLOW interrupt not seen", name));
+      end
+      "exact_or_underflow": begin
+        if (state != 2) tb_error($sformatf("%s was not streamed whole", name));
+        if (underflows == 0 && irqs == 0) begin
+          if (!slice_count.exists(key) || slice_count[key] != tb_case.slices())
+            tb_error($sformatf(
+                     "%s has %0d slice latches, expected %0d",
+                     name,
+                     slice_count.exists(
+                         key
+                     ) ? slice_count[key] : 0,
+                     tb_case.slices()
+                     ));
+        end else begin
+          tb_note($sformatf("%s underflowed, which its expectation allows", name));
+          if (underflows < 1 || irqs < 1 || aborts < 1)
+            tb_error($sformatf(
+                     "%s underflow reported as UNDERFLOWS %0d, ABORTS %0d, interrupts %0d",
+                     name,
+                     underflows,
+                     aborts,
+                     irqs
+                     ));
+          if (pixels <= 0 || pixels % 4 != 0 || pixels > 4 * tb_case.hact * tb_case.vact)
+            tb_error($sformatf("%s UNDERFLOW_PIXELS grew by %0d", name, pixels));
+        end
       end
       "aborted": begin
         if (reset_frame.exists(frame) && reset_frame[frame] == 1 && cfg.en && irqs < 1)
@@ -865,16 +916,24 @@ module pa_tb_cpu
 
   task automatic frame_service();
     int pending = 0;
+    int counted = -1;
     bit ok;
     forever begin
       @(posedge clk);
       if (!programmed || !disp_running) continue;
 
+      if (disp_frame > pending && counted < pending) begin
+        bus_acquire(OWNER_FRAME);
+        read_counters(pending, ok);
+        bus_release(OWNER_FRAME);
+        if (ok) counted = pending;
+        continue;
+      end
+
       if (disp_frame > pending && disp_line >= 2) begin
         int frame = disp_frame;
         bus_acquire(OWNER_FRAME);
         commit_check(frame, ok);
-        read_counters(pending, ok);
         bus_release(OWNER_FRAME);
         if (!ok) continue;
         for (int f = pending; f < frame; f++) begin
@@ -896,7 +955,6 @@ module pa_tb_cpu
   // Counters are compared at a point where both memories have been idle for
   // QUIET_CLOCKS, so no event can be in flight between a port and a counter.
   localparam int QUIET_CLOCKS = 96;
-  localparam int ALL_COUNTERS = 32;
   localparam int DEBUG_TIMEOUT_CLOCKS = 40_000;
   localparam int DEBUG_POLL_CLOCKS = 4;
   localparam int SLOTS = 1024;
@@ -933,9 +991,19 @@ module pa_tb_cpu
   localparam int CNT_PF_LOOKUPS = 20;
   localparam int CNT_PF_DUPLICATES = 21;
   localparam int CNT_PF_LATE = 22;
+  localparam int CNT_PF_RETRIES = 23;
+  localparam int CNT_PF_RETRY_LOST = 24;
+
+  // A retry may reach PF_RETRIES one clock before PF_LOOKUPS, two halves a
+  // clock. After CNT_CLEAR the retry buffers (4 entries per half) and the
+  // lookups then in the pipeline can still count against a zeroed
+  // PF_LOOKUPS.
+  localparam int RETRY_SKEW = 2;
+  localparam int CLEAR_CARRY = 16;
 
   bit checks_on;
   bit clear_test;
+  bit soft_cleared[EYES];
   longint clear_ps[EYES];
   longint base_reads[EYES][CLIENTS];
   longint base_beats[EYES][CLIENTS];
@@ -1479,12 +1547,34 @@ module pa_tb_cpu
   endfunction
 
   function automatic string counter_name_all(int index);
-    case (index)
-      20: return "PF_LOOKUPS";
-      21: return "PF_DUPLICATES";
-      22: return "PF_LATE";
-      default: return index < 20 ? counter_name(index) : $sformatf("counter %0d", index);
-    endcase
+    return counter_name(index);
+  endfunction
+
+  // Every retry and every lost report stands for a first prefetch lookup
+  // that the directory accepted and dropped, and a retry allocates at most
+  // once, so PREFETCH_FILLS + PF_RETRIES + PF_RETRY_LOST <= PF_LOOKUPS.
+  function automatic void check_prefetch_relations(int eye, int frame,
+                                                   longint value[ALL_COUNTERS], string when);
+    longint slack = RETRY_SKEW + (soft_cleared[eye] ? CLEAR_CARRY : 0);
+    longint lookups = value[CNT_PF_LOOKUPS];
+    longint retries = value[CNT_PF_RETRIES];
+    longint lost = value[CNT_PF_RETRY_LOST];
+    longint fills = value[CNT_PREFETCH_FILLS];
+    string where = $sformatf("eye %0d frame %0d %s", eye, frame, when);
+    if (retries > lookups + slack)
+      tb_error($sformatf("%s: PF_RETRIES %0d above PF_LOOKUPS %0d", where, retries, lookups));
+    if (fills + retries + lost > lookups + slack)
+      tb_error($sformatf(
+               "%s: PREFETCH_FILLS %0d + PF_RETRIES %0d + PF_RETRY_LOST %0d above PF_LOOKUPS %0d",
+               where,
+               fills,
+               retries,
+               lost,
+               lookups
+               ));
+    if (value[CNT_MISSES] > value[CNT_LOOKUPS])
+      tb_error($sformatf(
+               "%s: MISSES %0d above LOOKUPS %0d", where, value[CNT_MISSES], value[CNT_LOOKUPS]));
   endfunction
 
   // Outcome of the frames since the last clear, from the expectations of
@@ -1513,6 +1603,12 @@ module pa_tb_cpu
       if (kind == "exact" || kind == "accuracy" || kind == "stream") begin
         outcome.quads_low  += frame_quads;
         outcome.quads_high += frame_quads;
+      end else if (kind == "exact_or_underflow") begin
+        outcome.aborts_high++;
+        outcome.underflows_high++;
+        outcome.quads_high += frame_quads;
+        outcome.pixels_known = 1'b0;
+        outcome.aborted = 1'b1;
       end else if (kind == "underflow") begin
         outcome.aborts_low++;
         outcome.aborts_high++;
@@ -1624,7 +1720,16 @@ module pa_tb_cpu
                  "at most the core clocks");
     expect_range(eye, frame, CNT_TICKET_WAITS, value[CNT_TICKET_WAITS], 0, clocks,
                  "at most the core clocks");
-    for (int k = 23; k < ALL_COUNTERS; k++)
+    expect_range(eye, frame, CNT_PF_RETRIES, value[CNT_PF_RETRIES], 0,
+                 value[CNT_PF_LOOKUPS] - value[CNT_PREFETCH_FILLS] + RETRY_SKEW +
+                     (soft_cleared[eye] ? CLEAR_CARRY : 0),
+                 "at most PF_LOOKUPS - PREFETCH_FILLS");
+    expect_range(eye, frame, CNT_PF_RETRY_LOST, value[CNT_PF_RETRY_LOST], 0,
+                 value[CNT_PF_LOOKUPS] - value[CNT_PREFETCH_FILLS] - value[CNT_PF_RETRIES] +
+                     RETRY_SKEW + (soft_cleared[eye] ? CLEAR_CARRY : 0),
+                 "at most PF_LOOKUPS - PREFETCH_FILLS - PF_RETRIES");
+    check_prefetch_relations(eye, frame, value, "at the end of the frame");
+    for (int k = COUNTERS; k < ALL_COUNTERS; k++)
       expect_range(eye, frame, k, value[k], 0, 0, "unlisted counter");
 
     // Error interrupts since the last comparison
@@ -1651,7 +1756,8 @@ module pa_tb_cpu
 
   task automatic read_all_counters(int eye, output longint value[ALL_COUNTERS], output bit ok);
     bit [31:0] data;
-    for (int k = 0; k < ALL_COUNTERS; k++) begin
+    for (int position = 0; position < ALL_COUNTERS; position++) begin
+      int k = counter_at(position);
       reg_read(eye_base(eye) + EYE_COUNTER0 + 16'(4 * k), data, ok);
       if (!ok) return;
       value[k] = longint'(data);
@@ -1768,6 +1874,7 @@ module pa_tb_cpu
       if (ok) reg_write(eye_base(e) + EYE_CNT_CLEAR, 32'h1, ok);
       if (!ok) break;
       cleared_ps = now_ps();
+      soft_cleared[e] = 1'b1;
       restart_counts(e, 1'b0);
       quads_carry_low[e] = outcome.quads_low - longint'(quads) - CLEAR_RACE_QUADS;
       quads_carry_high[e] = outcome.quads_high - longint'(quads);

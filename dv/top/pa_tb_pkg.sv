@@ -13,8 +13,18 @@ package pa_tb_pkg;
   localparam longint DISP_PERIOD_PS = 4310;
   localparam int MEM_WORD_BITS = 21;
   localparam int SLICE_LINES = 32;
-  localparam int COUNTERS = 23;
+  localparam int COUNTERS = 25;
+  localparam int ALL_COUNTERS = 32;
   localparam int ERROR_LIMIT = 40;
+
+  // AXI IDs
+  localparam int AXI_IDS = 64;
+  localparam int LAYERS = 3;
+  localparam int ID_LAYER_FIRST = 58;
+  localparam int ID_LAYER_LAST = 60;
+  localparam int ID_UNUSED_FIRST = 61;
+  localparam int ID_UNUSED_LAST = 62;
+  localparam int LAYER_READS_MAX = 16;
 
   // Global registers
   localparam bit [15:0] REG_ID = 16'h0000;
@@ -118,7 +128,10 @@ package pa_tb_pkg;
       19:      return "QUADS_OUT";
       20:      return "PF_LOOKUPS";
       21:      return "PF_DUPLICATES";
-      default: return "PF_LATE";
+      22:      return "PF_LATE";
+      23:      return "PF_RETRIES";
+      24:      return "PF_RETRY_LOST";
+      default: return $sformatf("counter %0d", index);
     endcase
   endfunction
 
