@@ -11,7 +11,9 @@ Paita-LSR Design Review
 
 The architecture was reviewed before design work by reading concrete cases
 through it. A second reading of the architecture and the requirements added
-the findings R2-1 and R2-2. Each finding below has its failing case, its
+the findings R2-1 and R2-2, and a reading of the later changes (dropped
+prefetches offered again, layer reads limited by bytes, the capacity limit
+of a lens mesh) added DR-16 to DR-19. Each finding below has its failing case, its
 severity, the fix that the design carries and the test or run that covers it.
 Test names are entries of dv/tests.list. A cover that does not exist yet is
 marked "not yet", and the known-issues list gives the reason.
@@ -79,4 +81,22 @@ DR-15 The chromatic spread of a lens mesh  medium   None in the organization, be
       live tiles for 512 slots                      cost amplification, never data or    the lens mesh)
                                                     progress, and the specification
                                                     states the limit
+DR-16 The capacity limit of a lens mesh    high     The limit is derived with the lead   make occupancy (lens sweep),
+      left out the prefetch lead: at roll           included and stated in the           make release (release_lens_limit and
+      0, scale 0.8, lead 4 and 5 pixels             specification's envelopes, with its  release_lens_roll0 at the limit,
+      between red and blue, three tile              roll, scale and lead                 release_lens beyond it)
+      rows (576 tiles a half) are live at
+      every tile-row change
+DR-17 A layer FIFO of 1 us is shorter than medium   FIFOs hold whole 256-quad pieces     unit-layer_fetch (rows of every width
+      a row that the budget allows, and a           and errors are judged per piece.     class, errors on the last read of a
+      read error on the row's tail arrives          Several reads in flight per layer    piece), top-layer_wide,
+      after its first quads were blended            on its own ID, limited by FIFO room  top-layer_piece_error
+DR-18 The retry of a dropped prefetch      low      The drop reports the newest pin of   unit-scan_ahead_drops (drops at the
+      never fires at the shortest lead,             its set, and the retry is due when   minimum lead)
+      because demand passes the probe               the retire count passes it
+      before it advances a line
+DR-19 The retry buffer outlives the frame, low      The buffer is emptied at the flush,  unit-scan_ahead_drops (drops pending
+      the abort and a restart of the walk,          an abort, a restart and a skip, and  at frame end, at an abort and at a
+      so an old tile holds a way for a              reports of lookups made before such  pose commit), checker assertion of no
+      whole frame                                   a move are ignored                   retry across a flush or restart
 ===== ==================================== ======== ==================================== ==========================================

@@ -752,33 +752,40 @@ the end of a 256-quad piece (section 10.1.3). Every visible quad is read
 exactly once per frame. Reading starts at the flush, in the vertical blanking,
 so the first rows are resident before the first active line.
 
-Each layer has a FIFO of 512 quads. A read is requested once its layer's
-FIFO has room for all of its beats beside the beats of the layer's reads
-already in flight, and the layer is fewer than 16 pieces ahead of the
-compositor. When several layers can request, the one whose next read belongs
-to the lowest line goes first, and the lower layer on a tie. A piece is passed
-to the compositor only after its last read has returned, so the FIFO holds two
-pieces of 256 quads, one arriving while the other drains.
+Each layer has its own FIFO. A read is requested once the layer's FIFO has
+room for all of its beats beside the quads it holds and the beats of the
+layer's reads already in flight, the layer has fewer reads in flight than the
+limit below, and fewer than 16 of its pieces have been requested in full and
+not yet passed on in full to the compositor. When several layers can request,
+the one whose next read belongs to the lowest line goes first, and the lower
+layer on a tie. A piece is passed to the compositor only after its last read
+has returned, so a FIFO holds one whole piece of 256 quads and the first 128
+quads of the next.
 
 Every read of layer l carries the layer's own ID (section 11), and a layer
-keeps several reads in flight on that ID. The number in flight is limited by
-the FIFO room reserved for their beats and by the largest number of reads in
-flight per layer, which the following table gives with the budget.
+keeps several reads in flight on that ID. Their beats return in issue order,
+so each beat belongs to the oldest read of its layer. The sizes and the budget
+are given in the following table.
 
 ============================== ================================================
 Quantity                       Value
 ============================== ================================================
+FIFO per layer                 384 quads of 160 bits (60 Kbit), 180 Kbit for
+                               the three layers of an eye
 Reads in flight per layer      at most 16
-Layer budget per line          64 DISP_HTOT / 195 visible layer quads, summed
-                               over the enabled layers (256 quads, or 1,024
-                               pixels, at DISP_HTOT 780, and 64 quads at
-                               DISP_HTOT 195)
+Layer budget per line          64 DISP_HTOT / 195 visible layer quads, rounded
+                               down and at most 256, summed over the enabled
+                               layers (256 quads, or 1,024 pixels, at
+                               DISP_HTOT 780, and 64 quads at DISP_HTOT 195)
 ============================== ================================================
 
 The compositor waits for no layer when every line holds at most the layer
 budget of visible layer quads, for any row width from one quad, any position,
-any overlap of the layers and read latency uniform between 150 ns and 1 us.
-Above the budget the output stays exact, but the eye can underflow.
+any overlap of the layers and read latency uniform between 150 ns and 1 us,
+while at least half of the R-channel clocks are free for layer beats. The cap
+of 256 quads keeps every row within the budget to one piece, because a FIFO
+of 384 quads cannot hold a row of two pieces ahead of the compositor. Above
+the budget the output stays exact, but the eye can underflow.
 
 10.1.3 Read errors
 ~~~~~~~~~~~~~~~~~~
@@ -1100,49 +1107,69 @@ The tiles of a probe pass two duplicate filters before they are requested.
   dropped when line y - 1 was walked immediately before line y, with no
   restart or skip in between.
 * Recent filter. Each directory half keeps the last 32 tiles that it
-  accepted as prefetch lookups, and a tile among them, or among the up to
-  two requests of the half that wait to be offered, is dropped.
+  accepted as walk lookups (retries excluded), and a tile among them, or
+  among the up to two requests of the half that wait to be offered, is
+  dropped.
 
 A prefetch lookup that the directory takes and then ends without a hit, a
 merge or an allocation (section 14.6) is reported back on tile_drop of its
 half, with its tile and the newest pin of its set (drop_seq, the largest pin
-of a way of the set with PIN_VALID set, or 0 when there is none). Each half
-keeps the reports in a retry buffer of 4 entries, each with the tile, the
-pin and the offset of the probe that requested the tile. The rules of the
-retry buffer are listed in the following table.
+of a way of the set with PIN_VALID set, or 0 when there is none). A half
+reports its drops in the order in which it accepted the lookups, and it
+reports each drop before it has accepted 8 further prefetch lookups, counting
+those of the clock of the report. The generator matches a report to the
+oldest lookup that holds its tile among the last 8 that the half accepted up
+to and including the clock of the report.
+
+Each half keeps the reports in a retry buffer of 4 entries, each with the
+tile, the pin and the offset of the probe that requested the tile (y 4
+DISP_HACT + 8k for probe (k, y)). In the rules below, D is the demand
+position of section 14.8.3 in the clock, which counts the quads accepted in
+earlier clocks, and R is the retire count of section 17.3 in the clock
+before. The rules of the retry buffer are listed in the following table.
 
 ======================== ======================================================
 Event                    Rule
 ======================== ======================================================
-Report of a first drop   The tile enters the buffer. A full buffer first
-                         discards its oldest entry, which counts once in
-                         PF_RETRY_LOST
-Report of a retried tile The tile is left to the demand path and does not
-                         enter the buffer, so no tile is offered more than
-                         twice in a walk
-Retry due                An entry is due once the retire count (section 17.3)
-                         is above its pin, so every way pinned at the drop has
-                         become evictable. Due entries are offered in the
-                         order in which they entered
-Demand at the probe      An entry whose probe offset is at or below the demand
-                         position D (section 14.8.3) is discarded without a
-                         count, and no entry is offered once D has reached its
-                         probe
-Flush, abort, restart    The buffer is emptied, together with the duplicate
-or skip of the walk      filters
+Drop report              The report enters the buffer at the end of the next
+                         clock if its lookup came from the walk, was accepted
+                         after the last flush, abort, restart or skip, and has
+                         a probe offset above D. A full buffer first discards
+                         its oldest entry, which counts once in PF_RETRY_LOST
+Report of a retry        The report is ignored, so a tile dropped twice is
+                         left to the demand path
+Retry due                An entry is due while R is above its pin, so every
+                         way pinned at the drop has become evictable
+Port free                At the end of a clock of a running frame in which the
+                         tile port of the half offers nothing or has its
+                         request taken, the oldest due entry leaves the buffer
+                         and is offered from the next clock
+Demand at the probe      An entry whose probe offset is at or below D leaves
+                         the buffer without a count, so no entry is put on the
+                         port once D has reached its probe
+Flush, abort, restart    The buffer is emptied at the end of the clock, no
+or skip of the walk      entry moves to the port in that clock, and later
+                         reports of lookups accepted up to that clock are
+                         ignored
 ======================== ======================================================
 
 A retry passes neither duplicate filter and does not enter the recent filter.
-A due retry is offered on the half's tile port ahead of the walk's next
-request of that half, so requests of one half follow the walk order except
-that a retry can stand between any two of them. A retry holds valid and its
-tile stable until ready like any other request. A retry that the directory
+It goes ahead of the walk's next request of its half, so requests of one
+half follow the walk order except that a retry can stand between any two of
+them. A retry on the port holds valid and its tile stable until ready like
+any other request, also across a restart, a skip or demand reaching its
+probe, and a flush or an abort withdraws it. A retry that the directory
 accepts counts once in PF_LOOKUPS and once in PF_RETRIES.
+
+A tile is retried at most once for each walk lookup of it that is dropped,
+so a tile that the walk requests once is offered at most twice. The walk
+itself can request a tile again once the tile has left the recent filter.
 
 Every tile dropped by a filter counts once in PF_DUPLICATES, and every
 prefetch lookup that the directory accepts (tile_valid and tile_ready high)
-counts once in PF_LOOKUPS. PF_LOOKUPS can count two in one clock, and
-PF_DUPLICATES up to 15, with the rest counted in later clocks.
+counts once in PF_LOOKUPS. PF_LOOKUPS, PF_RETRIES and PF_RETRY_LOST can
+count two in one clock, and PF_DUPLICATES up to 15, with the rest counted in
+later clocks.
 
 Before the first tile of a probe is offered, the generator sends the header
 cache every header sector of the probe's tiles that passed the line filter,
@@ -1224,11 +1251,15 @@ pose_commit       in     pulse in the clock after a POSE_COMMIT write
 mesh              both   scan port of the mesh row buffer
 mesh_release      in     lowest cell row still held by the coordinate generator
 demand            in     quad stream into the cache (valid, ready, line, qx)
+retire            in     retire count of the sampler (section 17.3)
 pref              both   tile prefetches and drop reports per half, header
                          prefetches
 cnt_pf_lookup     out    prefetch lookups accepted in the previous clock
 cnt_pf_duplicate  out    tiles dropped by the filters, registered and paced
                          at up to 15 a clock
+cnt_pf_retry      out    retries accepted in the previous clock
+cnt_pf_retry_lost out    entries discarded from a full retry buffer in the
+                         previous clock
 ================= ====== ======================================================
 
 15. Requests That Meet
@@ -1304,11 +1335,65 @@ not counted.
 Under the conditions of section 16.2, with the lens mesh disabled and steady
 head motion (each slice's pose continues the motion of the slice before it),
 the amplification of every frame is at most 1.15. With a lens mesh whose
-channels part far enough that the live tiles exceed a cache half (section
-17.7), tiles can be fetched again within a frame, and the amplification is not
-bounded. Neither is it bounded in a frame where a pose step moves the source
-window back over rows that the frame has already read, because the tiles of
-those rows have been replaced by then and are read again.
+channels part beyond the limit of section 16.4, tiles can be fetched again
+within a frame, and the amplification is not bounded. Neither is it bounded in
+a frame where a pose step moves the source window back over rows that the
+frame has already read, because the tiles of those rows have been replaced by
+then and are read again.
+
+16.4 Chromatic spread
+---------------------
+
+A lens mesh that parts the channels vertically keeps a tile resident from the
+first channel's use to the last, and the prefetch lead keeps the next tile rows
+resident on top of that. Near the top and bottom of the frame the live tiles
+of a cache half therefore grow with the vertical distance between the red and
+blue source positions of an output pixel. The engine is specified not to
+underflow under the conditions of section 16.2 while that separation stays
+within the limit given in the following table.
+
+===================================== =========================================
+Quantity                              Value
+===================================== =========================================
+Vertical red-to-blue separation       at most 5.75 source pixels at the top and
+                                      bottom of the output's center column
+Lens mesh                             radial, 40 source pixels per axis at the
+                                      corners, separation twice as large at
+                                      the corners
+Tightest pose                         roll 0, scale 1.0
+Prefetch lead                         PREFETCH.LEAD 4, plus the 2,048 pixels
+                                      of the sample queue
+Live tiles of the fuller half         510 of 512 at the limit, 522 at 6.00
+                                      source pixels
+===================================== =========================================
+
+At roll 0 and scale 1.0 every line advances one source row over the whole
+width of the source, a tile row holds 192 tiles of a half, and the first and
+last lines read the source near its edges, where the separation is largest.
+At scale 0.8 those lines fall outside the source and clamp to its border row,
+and at scale 1.2 and above a tile row holds at most 160 tiles of a half, so
+three rows fit.
+
+Beyond the limit the tile rows that are live at a tile-row change exceed the
+512 slots of a half. Tiles are then fetched again at every tile-row change,
+and the eye can underflow once the refetches exceed the port rate. A mesh of
+another shape or another lead is checked against the capacity in the same way (section 17.7).
+
+The figures are measured by ``make occupancy``. The release cases confirm
+them at full size, three frames per eye, and the results are listed in the
+following table.
+
+=================== ========================================= ====================
+Release case        Pose and separation                       Outcome
+=================== ========================================= ====================
+release_lens_limit  roll +10 scale 0.8 and roll -10 scale     no underflow
+                    1.3, 5.75 pixels
+release_lens_roll0  roll 0 scale 1.0, 5.75 pixels (eye 0)     no underflow
+release_lens_roll0  roll 0 scale 1.0, 8 pixels (eye 1)        underflow in every
+                                                              frame
+release_lens        roll 7 scale 1.1 and roll -10 scale 0.8,  underflow in every
+                    15 pixels                                 frame
+=================== ========================================= ====================
 
 17. Tile Cache Protocol
 =======================
@@ -1408,6 +1493,15 @@ An allocation writes the whole entry. A demand hit or merge writes only the
 pin, PIN_VALID, HELD and PREFETCHED fields. A demand request sets the pin to
 its quad's sequence number and sets PIN_VALID and HELD. A prefetch
 allocation sets PREFETCHED and leaves the slot unpinned.
+
+A dropped prefetch is reported in the clock after its write stage, which is
+at least 4 clocks after the half accepted the lookup. Its drop_seq is the
+newest pin of the set as the directory holds it in the clock of the write
+stage. The read stage forms the first two levels of that maximum from the
+registered set, and the write stage adds the pins that the previous write
+stage and a table write-back wrote in the read clock. No allocation in the
+set can fall in that clock, because the request would then have merged or
+been held.
 
 17.3 Pins and retire
 --------------------
@@ -1549,11 +1643,48 @@ of 64 column pairs. The runs of the lookup hold at most 4 tiles of one set.
 With the lens mesh a half holds up to 633 live tiles for its 512 slots, at the
 top and bottom of the frame where the chromatic spread adds tile rows, so no
 index fits. This is a capacity limit of the cache. Replacement then evicts
-tiles between their first and last channel's use and they are fetched again,
-which costs fetch amplification but never data or progress, because a victim
-is never pinned, held or pending, replacement keeps the older residents of a
-crowded set and progress depends only on the bound of section 17.3. The same
-holds for a set over 8 ways with the identity mesh.
+tiles between their first and last channel's use and they are fetched again.
+Data stays correct and the lookup is never blocked, because a victim is never
+pinned, held or pending, replacement keeps the older residents of a crowded
+set and progress depends only on the bound of section 17.3. The refetches do
+cost port bandwidth, and the eye underflows once they exceed the port rate,
+so the separation is limited (section 16.4). A set over 8 ways with the
+identity mesh costs refetches in that set alone.
+
+``make occupancy`` then sweeps the capacity of a half under the lens mesh
+that the reference model's case builder writes for ``mesh E lens A S``, with
+A = 0.013 (40 source pixels at the corners). Red and blue part vertically by
+3,072 A S source pixels at the top and bottom of the center column. Every
+pixel of every line is mapped for all three channels, and the live tiles of
+each half are counted from every 512-pixel step of the sampler to 4 lines and
+2,048 pixels ahead of it. The sweep covers roll -10 to +10 degrees in steps of
+2.5, scale 0.8 to 1.3 in steps of 0.1 and the tabled separations, and then
+steps of 0.25 pixels above the largest tabled separation at which every pose
+fits 512 slots. It reports that separation as the limit and does not change
+the exit status. The live tiles of the fuller half, worst over roll, are given
+in the following table.
+
+========== ====== ===== ===== ===== ===== ===== ===== ===================
+Separation S      0.8   0.9   1.0   1.1   1.2   1.3   Worst pose
+========== ====== ===== ===== ===== ===== ===== ===== ===================
+0.00       0.0000 389   384   384   356   326   302   roll -10, scale 0.8
+2.00       0.0501 406   389   386   359   338   309   roll -10, scale 0.8
+4.00       0.1002 424   421   460   421   391   361   roll 0, scale 1.0
+5.00       0.1252 440   447   491   468   419   386   roll 0, scale 1.0
+5.25       0.1315 450   458   500   476   426   392   roll 0, scale 1.0
+5.50       0.1377 458   469   506   480   433   397   roll 0, scale 1.0
+5.75       0.1440 471   483   510   485   441   403   roll 0, scale 1.0
+6.00       0.1502 474   489   522   490   449   409   roll 0, scale 1.0
+8.00       0.2003 508   527   572   548   501   458   roll 0, scale 1.0
+10.00      0.2504 537   575   621   597   554   508   roll 0, scale 1.0
+15.00      0.3756 600   652   771   759   695   637   roll 0, scale 1.0
+========== ====== ===== ===== ===== ===== ===== ===== ===================
+
+Separation is in source pixels and the scale columns give the live tiles of
+the fuller half. From 4 pixels up the worst window lies within 70 lines of the
+top or bottom of the frame. The largest separation that fits is the limit of
+section 16.4, and the mesh with S = 0.375 (15 source pixels) is beyond it at
+every scale.
 
 17.8 Model checking
 -------------------

@@ -1,12 +1,19 @@
 #!/usr/bin/env python3
 # =============================================================================
 # set_occupancy.py
-# Live tiles per directory set over the warp envelope
+# Live tiles per set and half over the warp envelope
 # =============================================================================
 
+import os
 import sys
 
 import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.dirname(os.path.abspath(__file__))),
+                                "dv", "model"))
+
+import pa_case
+import pa_ref
 
 # -----------------------------------------------------------------------------
 # Geometry
@@ -62,6 +69,17 @@ INDICES = {
     "g": ("(pair + 3 row) mod S", lambda pair, row: (pair + 3 * row) % SETS),
 }
 SELECTED = "b"
+
+# Lens sweep with the mesh that the case builder writes for "lens A S". Red
+# and blue part vertically by A S HEIGHT source pixels at the top and bottom
+# of the center column, and by twice that at the corners. A is the barrel of
+# 40 pixels at the corners.
+LENS_STRENGTH = 0.013
+LENS_SEPARATIONS = (0.0, 2.0, 4.0, 5.0, 6.0, 8.0, 10.0, 15.0)
+LENS_STEP = 0.25
+LENS_ROLLS = np.round(np.arange(-10.0, 10.01, 2.5), 2)
+LENS_CHUNK = 32
+SEGMENTS = HEIGHT * LINE_SEGMENTS
 
 
 # -----------------------------------------------------------------------------
@@ -162,6 +180,159 @@ def worst_sets(roll, scale, mesh):
 
 
 # -----------------------------------------------------------------------------
+# Live tiles of a half under the model's lens mesh
+# -----------------------------------------------------------------------------
+
+def lens_spread(separation):
+    return separation / (LENS_STRENGTH * HEIGHT)
+
+
+# Mesh offsets in 1/64 pixel for every pixel, per chunk of lines
+def lens_offsets(separation):
+    eye = pa_case.EyeDescription(0)
+    eye.mesh = ["lens", repr(LENS_STRENGTH), repr(lens_spread(separation))]
+    mesh = pa_case.build_mesh(eye, WIDTH, HEIGHT, None)
+    cell_width = WIDTH // 64
+    cell_height = HEIGHT // 64
+    offsets = []
+    for first in range(0, HEIGHT, LENS_CHUNK):
+        y, x = np.mgrid[first:first + LENS_CHUNK, 0:WIDTH]
+        numerator = pa_ref.mesh_numerator(mesh, x, y, cell_width, cell_height)
+        offsets.append((numerator / float(cell_width * cell_height)).astype(np.float32))
+    return offsets
+
+
+# Distinct (segment, tile) pairs of the frame. A pixel adds its tiles only
+# where they differ from the pixel before it, because neighbours mostly
+# share them and the sort is the slow step.
+def lens_uses(roll, scale, offsets):
+    a, b, c, d, e, f, g, h, i = pa_ref.pose_from_matrix(pa_ref.pose_matrix(
+        roll, scale, (0.0, 0.0), (0.0, 0.0), (WIDTH, HEIGHT), (WIDTH, HEIGHT)))
+    tile_count = TILE_COLUMNS * (HEIGHT // TILE)
+    segment_start = (np.arange(WIDTH) % SEGMENT) == 0
+    segment_list = []
+    tile_list = []
+    for chunk, first in enumerate(range(0, HEIGHT, LENS_CHUNK)):
+        y, x = np.mgrid[first:first + LENS_CHUNK, 0:WIDTH]
+
+        # Channel coordinates in 1/64 pixel, one floor
+        w = ((i << 16) + g * x + h * y).astype(np.float64)
+        quotient = np.stack([(a * x + b * y + c) * float(1 << 22) / w,
+                             (d * x + e * y + f) * float(1 << 22) / w], axis=-1)
+        coords = np.floor(quotient[:, :, None, :]
+                          + offsets[chunk].reshape(LENS_CHUNK, WIDTH, 3, 2))
+        outside = (w < pa_ref.W_MIN) | np.any(
+            (coords < pa_ref.COORD_MIN) | (coords >= pa_ref.COORD_LIMIT), axis=(2, 3))
+
+        # Tiles of the four texels, clamp mode
+        texel = coords.astype(np.int32) >> 6
+        low = np.clip(texel, 0, WIDTH - 1) // TILE
+        high = np.clip(texel + 1, 0, WIDTH - 1) // TILE
+        ids = np.empty((LENS_CHUNK, WIDTH, 3, 4), dtype=np.int32)
+        ids[..., 0] = low[..., 1] * TILE_COLUMNS + low[..., 0]
+        ids[..., 1] = low[..., 1] * TILE_COLUMNS + high[..., 0]
+        ids[..., 2] = high[..., 1] * TILE_COLUMNS + low[..., 0]
+        ids[..., 3] = high[..., 1] * TILE_COLUMNS + high[..., 0]
+        ids = ids.reshape(LENS_CHUNK, WIDTH, 12)
+
+        new = np.empty(ids.shape, dtype=bool)
+        new[:, 0] = True
+        np.not_equal(ids[:, 1:], ids[:, :-1], out=new[:, 1:])
+        new[:, segment_start] = True
+        new[outside] = False
+        line, pixel, _ = np.nonzero(new)
+        local = line * LINE_SEGMENTS + pixel // SEGMENT
+        key = np.unique(local.astype(np.int64) * tile_count + ids[new])
+        segment_list.append(key // tile_count + first * LINE_SEGMENTS)
+        tile_list.append(key % tile_count)
+    return np.concatenate(segment_list), np.concatenate(tile_list)
+
+
+# Fuller half over every band of BAND_SEGMENTS in the frame. A use in
+# segment s keeps its tile live for bands starting at s - BAND_SEGMENTS + 1
+# to s, and only the starts after the tile's previous use are added.
+def lens_live(roll, scale, offsets):
+    segment, tile = lens_uses(roll, scale, offsets)
+    order = np.lexsort((segment, tile))
+    segment = segment[order]
+    tile = tile[order]
+    previous = np.full_like(segment, -BAND_SEGMENTS)
+    again = np.zeros(segment.size, dtype=bool)
+    again[1:] = tile[1:] == tile[:-1]
+    previous[again] = segment[np.nonzero(again)[0] - 1]
+    first = np.maximum(np.maximum(segment - BAND_SEGMENTS + 1, previous + 1), 0)
+
+    half = (tile % TILE_COLUMNS) & 1
+    change = np.zeros((2, SEGMENTS + 1), dtype=np.int64)
+    np.add.at(change, (half, first), 1)
+    np.add.at(change, (half, segment + 1), -1)
+    live = np.cumsum(change, axis=1)
+    start = int(np.argmax(live.max(axis=0)))
+    return int(live.max()), start // LINE_SEGMENTS
+
+
+def lens_sweep(separation):
+    offsets = lens_offsets(separation)
+    return {(roll, scale): lens_live(roll, scale, offsets)
+            for roll in LENS_ROLLS for scale in SCALES}
+
+
+# Largest separation, in LENS_STEP steps, below the first tabled one that
+# overflows a half
+def lens_limit(tables):
+    fits = [separation for separation in LENS_SEPARATIONS
+            if max(cell[0] for cell in tables[separation].values()) <= HALF_SLOTS]
+    over = [separation for separation in LENS_SEPARATIONS if separation not in fits]
+    if not over:
+        return LENS_SEPARATIONS[-1], None
+    ceiling = over[0]
+    limit = max((separation for separation in fits if separation < ceiling), default=None)
+    if limit is None:
+        return None, ceiling
+    candidate = limit + LENS_STEP
+    while candidate < ceiling:
+        tables[candidate] = lens_sweep(candidate)
+        if max(cell[0] for cell in tables[candidate].values()) > HALF_SLOTS:
+            return limit, candidate
+        limit = candidate
+        candidate += LENS_STEP
+    return limit, ceiling
+
+
+def worst_pose(table):
+    return max(table, key=lambda pose: table[pose][0])
+
+
+def lens_report(tables, limit, ceiling):
+    print(f"model lens mesh: strength {LENS_STRENGTH}, live tiles in the fuller half of "
+          f"{HALF_SLOTS} slots, worst over roll {LENS_ROLLS[0]:+.1f} to "
+          f"{LENS_ROLLS[-1]:+.1f} degrees")
+    print(f"{'sep':>6s}{'spread':>8s}" + "".join(f"{scale:>6.2f}" for scale in SCALES)
+          + "   worst pose")
+    for separation in sorted(tables):
+        table = tables[separation]
+        cells = "".join(f"{max(table[(roll, scale)][0] for roll in LENS_ROLLS):>6d}"
+                        for scale in SCALES)
+        roll, scale = worst_pose(table)
+        print(f"{separation:>6.2f}{lens_spread(separation):>8.4f}{cells}"
+              f"   roll {roll:+5.1f} scale {scale:.2f} line {table[(roll, scale)][1]}")
+    print()
+
+    if limit is None:
+        print("lens limit: every separation overflows a half")
+        return
+    roll, scale = worst_pose(tables[limit])
+    print(f"lens limit: {limit:.2f} px red to blue (spread {lens_spread(limit):.4f}), "
+          f"up to {tables[limit][(roll, scale)][0]} live tiles in a half at roll {roll:+.1f} "
+          f"scale {scale:.2f}, lead {LEAD_LINES} lines (reported, not checked)")
+    if ceiling is not None:
+        roll, scale = worst_pose(tables[ceiling])
+        print(f"lens limit: {ceiling:.2f} px needs {tables[ceiling][(roll, scale)][0]} "
+              f"live tiles in a half at roll {roll:+.1f} scale {scale:.2f}")
+    print()
+
+
+# -----------------------------------------------------------------------------
 # Report
 # -----------------------------------------------------------------------------
 
@@ -207,6 +378,9 @@ def main():
                        for mesh in MESHES)
         print(f"({index}) {name:<28s}{peaks}{over}")
     print()
+
+    lens_tables = {separation: lens_sweep(separation) for separation in LENS_SEPARATIONS}
+    lens_report(lens_tables, *lens_limit(lens_tables))
 
     target = tables["identity"].values()
     lens = tables["lens"].values()
