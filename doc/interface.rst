@@ -1119,7 +1119,8 @@ reports its drops in the order in which it accepted the lookups, and it
 reports each drop before it has accepted 8 further prefetch lookups, counting
 those of the clock of the report. The generator matches a report to the
 oldest lookup that holds its tile among the last 8 that the half accepted up
-to and including the clock of the report.
+to and including the clock of the report, leaving out the lookup of the
+previous report of the half and every lookup before it.
 
 Each half keeps the reports in a retry buffer of 4 entries, each with the
 tile, the pin and the offset of the probe that requested the tile (y 4
@@ -1164,6 +1165,9 @@ accepts counts once in PF_LOOKUPS and once in PF_RETRIES.
 A tile is retried at most once for each walk lookup of it that is dropped,
 so a tile that the walk requests once is offered at most twice. The walk
 itself can request a tile again once the tile has left the recent filter.
+The drop of that later lookup makes an entry of its own, with its own probe
+offset, whether an earlier entry of the tile is still in the buffer or has
+left it unoffered (lost, or reached by demand).
 
 Every tile dropped by a filter counts once in PF_DUPLICATES, and every
 prefetch lookup that the directory accepts (tile_valid and tile_ready high)

@@ -206,36 +206,40 @@ module pa_scan_ahead_chk
   // ==========================================================================
   // Retries
   // ==========================================================================
-  // Drop reports are matched to the last SENT_DEPTH accepted lookups of
-  // their half in acceptance order. A report of a walk lookup accepted since the last
-  // flush, abort, restart or skip grants one retry of its tile, which may be
-  // offered once the retire count has passed the reported pin and while
-  // demand has not reached the probe. The walk itself can request a tile
-  // again once it has left the recent filter, so a tile is bounded by one
-  // retry for each walk request, which is two offers for a tile that the
-  // walk requests once.
+  // The retry buffer of each half is modelled clock by clock from its rules,
+  // and the port must show exactly the retry that the model moves to it. A
+  // tile can own several entries in a walk, one for each of its dropped walk
+  // lookups, and an entry can leave unoffered when it is lost or demand
+  // reaches its probe, so entries are never looked up by tile.
   typedef struct {
-    int     tile;
+    int     tx;
+    int     ty;
     longint offset;
     bit     retry;
     int     epoch;
   } sent_t;
 
   typedef struct {
-    int     tile;
+    int     tx;
+    int     ty;
     longint offset;
     longint pin;
-  } grant_t;
+  } entry_t;
 
-  sent_t  sent            [CACHE_HALVES] [$];
-  grant_t grants          [CACHE_HALVES] [$];
-  int     walk_takes      [CACHE_HALVES] [int];
-  int     retry_takes     [CACHE_HALVES] [int];
+  sent_t  sent              [CACHE_HALVES] [$];
+  entry_t buffer            [CACHE_HALVES] [$];
+  entry_t port              [CACHE_HALVES];
+  bit     port_on           [CACHE_HALVES];
+  bit     report_valid      [CACHE_HALVES];
+  int     report_tx         [CACHE_HALVES];
+  int     report_ty         [CACHE_HALVES];
+  longint report_pin        [CACHE_HALVES];
+  int     walk_takes        [CACHE_HALVES] [int];
+  int     retry_takes       [CACHE_HALVES] [int];
+  bit     retry_waiting     [CACHE_HALVES];
   int     epoch;
-  bit     retry_waiting   [CACHE_HALVES];
-  longint past_demand_pos;
   longint retired_1;
-  longint retired_2;
+  bit     reset_seen = 1'b0;
 
   function automatic int tile_key(int tx, int ty);
     return ty * (2 ** TILE_X_W) + tx;
@@ -246,117 +250,150 @@ module pa_scan_ahead_chk
   endfunction
 
   always_ff @(posedge clk) begin
-    past_demand_pos <= demand_pos;
-    retired_2       <= retired_1;
-    retired_1       <= longint'(retired);
+    retired_1 <= longint'(retired);
+    if (!rst_n) reset_seen <= 1'b1;
     if (!rst_n || flush || abort) begin
       for (int h = 0; h < CACHE_HALVES; h++) begin
         sent[h].delete();
-        grants[h].delete();
+        buffer[h].delete();
         walk_takes[h].delete();
         retry_takes[h].delete();
+        port_on[h]      = 1'b0;
+        report_valid[h] = 1'b0;
         retry_waiting[h] <= 1'b0;
       end
       epoch <= epoch + 1;
     end else begin
       for (int h = 0; h < CACHE_HALVES; h++) begin
-        int key;
-        key = tile_key(int'(tile_tx[h]), int'(tile_ty[h]));
+        int     tx;
+        int     ty;
+        int     key;
+        longint offset;
+        bit     accept;
+        bit     port_free;
+        int     found;
+        sent_t  matched;
+        bit     load;
+        entry_t loaded;
+        entry_t kept      [$];
 
-        // Report of a drop
-        if (tile_drop[h]) begin
-          int drop_key;
-          int found;
-          drop_key = tile_key(int'(drop_tx[h]), int'(drop_ty[h]));
-          found = -1;
-          foreach (sent[h][e]) begin
-            if (found < 0 && sent[h][e].tile == drop_key) found = e;
-          end
-          if (found >= 0) begin
-            if (!sent[h][found].retry && sent[h][found].epoch == epoch && !walk_moved) begin
-              grants[h].push_back('{drop_key, sent[h][found].offset, longint'(drop_seq[h])});
-            end
-            for (int e = 0; e <= found; e++) void'(sent[h].pop_front());
-          end
-        end
+        tx     = int'(tile_tx[h]);
+        ty     = int'(tile_ty[h]);
+        key    = tile_key(tx, ty);
+        offset = probe_offset(int'(offer_y[h]), int'(offer_k[h]));
+        accept = tile_valid[h] && tile_ready[h];
 
-        // New retry on the port
-        if (offer_retry[h] && !retry_waiting[h]) begin
-          int     match;
-          longint offset;
-          match  = -1;
-          offset = probe_offset(int'(offer_y[h]), int'(offer_k[h]));
-          foreach (grants[h][g]) begin
-            if (match < 0 && grants[h][g].tile == key) match = g;
-          end
-          a_retry_granted :
-          assert (match >= 0)
+        // Port and fill against the model, which starts at the first reset
+        a_retry_count :
+        assert (!reset_seen || int'(retry_fill[h]) == buffer[h].size())
+        else
+          $error(
+              "pa_scan_ahead: %0d entries in the retry buffer of half %0d, the rules give %0d",
+              retry_fill[h],
+              h,
+              buffer[h].size()
+          );
+        a_retry_port :
+        assert (!reset_seen || offer_retry[h] == port_on[h])
+        else
+          $error(
+              "pa_scan_ahead: retry on the port of half %0d is %0d, the rules give %0d",
+              h,
+              offer_retry[h],
+              port_on[h]
+          );
+        if (reset_seen && offer_retry[h] && port_on[h]) begin
+          a_retry_probe :
+          assert (tx == port[h].tx && ty == port[h].ty && offset == port[h].offset)
           else
             $error(
-                "pa_scan_ahead: retry of (%0d, %0d) on half %0d without a report since the last clear",
-                tile_tx[h],
-                tile_ty[h],
-                h
+                "pa_scan_ahead: retry of tile (%0d, %0d) at probe offset %0d, the rules give (%0d, %0d) at %0d",
+                tx,
+                ty,
+                offset,
+                port[h].tx,
+                port[h].ty,
+                port[h].offset
             );
+        end
+
+        // At most one retry for each walk lookup
+        if (offer_retry[h] && !retry_waiting[h]) begin
           retry_takes[h][key] = retry_takes[h].exists(key) ? retry_takes[h][key] + 1 : 1;
           a_retry_once :
           assert (walk_takes[h].exists(key) && retry_takes[h][key] <= walk_takes[h][key])
           else
             $error(
                 "pa_scan_ahead: tile (%0d, %0d) retried more often than the walk requested it",
-                tile_tx[h],
-                tile_ty[h]
+                tx,
+                ty
             );
-          if (match >= 0) begin
-            a_retry_probe :
-            assert (grants[h][match].offset == offset)
-            else
-              $error(
-                  "pa_scan_ahead: retry of tile (%0d, %0d) carries probe offset %0d, its lookup %0d",
-                  tile_tx[h],
-                  tile_ty[h],
-                  offset,
-                  grants[h][match].offset
-              );
-            a_retry_due :
-            assert (retired_2 > grants[h][match].pin)
-            else
-              $error(
-                  "pa_scan_ahead: retry of tile (%0d, %0d) offered with retire count %0d, pin %0d",
-                  tile_tx[h],
-                  tile_ty[h],
-                  retired_2,
-                  grants[h][match].pin
-              );
-            a_retry_ahead :
-            assert (grants[h][match].offset > past_demand_pos)
-            else
-              $error(
-                  "pa_scan_ahead: retry of tile (%0d, %0d) offered with demand at %0d, probe at %0d",
-                  tile_tx[h],
-                  tile_ty[h],
-                  past_demand_pos,
-                  grants[h][match].offset
-              );
-            grants[h].delete(match);
+        end
+        retry_waiting[h] <= offer_retry[h] && !accept;
+
+        // Report of the last clock, oldest lookup first
+        found = -1;
+        if (report_valid[h]) begin
+          foreach (sent[h][e]) begin
+            if (found < 0 && sent[h][e].tx == report_tx[h] && sent[h][e].ty == report_ty[h]) begin
+              found = e;
+            end
+          end
+        end
+        if (found >= 0) begin
+          matched = sent[h][found];
+          for (int e = 0; e <= found; e++) void'(sent[h].pop_front());
+        end
+
+        // Reached entries leave, the oldest due one takes a free port
+        port_free = !tile_valid[h] || accept;
+        load = 1'b0;
+        kept.delete();
+        foreach (buffer[h][e]) begin
+          if (buffer[h][e].offset > demand_pos) begin
+            if (!load && run && !walk_moved && port_free && retired_1 > buffer[h][e].pin) begin
+              load   = 1'b1;
+              loaded = buffer[h][e];
+            end else begin
+              kept.push_back(buffer[h][e]);
+            end
           end
         end
 
-        // Accepted lookups
-        if (tile_valid[h] && tile_ready[h]) begin
-          sent[h].push_back('{key, probe_offset(int'(offer_y[h]), int'(offer_k[h])), offer_retry[h],
-                            epoch});
+        // Report joins behind the rest
+        if (found >= 0 && !matched.retry && matched.epoch == epoch && !walk_moved
+            && matched.offset > demand_pos) begin
+          if (kept.size() == RETRY_DEPTH) void'(kept.pop_front());
+          kept.push_back('{report_tx[h], report_ty[h], matched.offset, report_pin[h]});
+        end
+
+        // Lookups of this clock
+        if (accept) begin
+          sent[h].push_back('{tx, ty, port_on[h] ? port[h].offset : offset, port_on[h], epoch});
           if (sent[h].size() > SENT_DEPTH) void'(sent[h].pop_front());
-          if (!offer_retry[h]) begin
+          if (!port_on[h]) begin
             walk_takes[h][key] = walk_takes[h].exists(key) ? walk_takes[h][key] + 1 : 1;
           end
         end
-        retry_waiting[h] <= offer_retry[h] && !(tile_valid[h] && tile_ready[h]);
+
         if (walk_moved) begin
-          grants[h].delete();
+          kept.delete();
           walk_takes[h].delete();
           retry_takes[h].delete();
         end
+        buffer[h] = kept;
+
+        if (load) begin
+          port_on[h] = 1'b1;
+          port[h]    = loaded;
+        end else if (accept) begin
+          port_on[h] = 1'b0;
+        end
+
+        report_valid[h] = tile_drop[h];
+        report_tx[h]    = int'(drop_tx[h]);
+        report_ty[h]    = int'(drop_ty[h]);
+        report_pin[h]   = longint'(drop_seq[h]);
       end
       if (walk_moved) epoch <= epoch + 1;
     end

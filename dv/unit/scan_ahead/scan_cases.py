@@ -40,7 +40,7 @@ def scenario(name, poses, **options):
                 initial=[0], leads=None, commits=[], stalls=[], jumps=[], aborts=[], resets=[],
                 ready=75, hdr_ready=85, demand=74,
                 cap=(5, 20, 200), steady=0, seed=1,
-                drop=0, drop_again=0, retire_lag=64, retry_bound=0, cleared_by=0)
+                drop=0, drop_again=0, drop_repeat=0, retire_lag=64, retry_bound=0, cleared_by=0)
     case.update(options)
     if case['leads'] is None:
         case['leads'] = [case['lead']] * len(case['lines'])
@@ -110,6 +110,11 @@ SCENARIOS = [
                               warp(4.0, 1.2, shift=(-30.0, -40.0))],
              lines=[320], commits=[(0, 93, 1), (0, 172, 2), (0, 221, 3), (0, 254, 0)], lead=8,
              drop=15, retire_lag=400, cleared_by=3, seed=31),
+    # Every walk lookup can be dropped, so a tile that the walk requests again
+    # on a later line is reported again while its first entry has been lost
+    # or passed by demand
+    scenario('drops_repeat', [ROLL_P10], lines=[320], drop=25, drop_repeat=1, retire_lag=480,
+             seed=32),
     scenario('wide', [warp(10.0, 0.8, shift=(0.0, 500.0))],
              src=(3072, 3072), hact=768, vact=3072, line_clocks=1075, blank=6, lines=[24],
              seed=17, **STEADY),
@@ -226,7 +231,8 @@ def write_case(case, directory):
         handle.write('steady %d\n' % case['steady'])
         handle.write('demand %d\n' % case['demand'])
         if case['drop']:
-            handle.write('drop %d %d\n' % (case['drop'], case['drop_again']))
+            handle.write('drop %d %d %d\n' % (case['drop'], case['drop_again'],
+                                             case['drop_repeat']))
             handle.write('retire %d %d %d\n' % (case['retire_lag'], case['retry_bound'],
                                                  case['cleared_by']))
         handle.write('seed %d\n' % case['seed'])

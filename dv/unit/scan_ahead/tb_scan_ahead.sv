@@ -130,6 +130,7 @@ module tb_scan_ahead;
   int          demand_pct;
   int          drop_pct;
   int          drop_again_pct;
+  int          drop_repeat;
   int          retire_lag;
   int          retry_bound;
   int          cleared_by;
@@ -436,9 +437,9 @@ module tb_scan_ahead;
   longint  lookups_frame;
   longint  dups_frame;
 
-  // Directory drops: the first acceptance of a chosen tile is reported back
-  // as dropped, and only a later acceptance counts as its request. A retry
-  // can be dropped again.
+  // Directory drops: the first acceptance of a chosen tile, or any walk
+  // acceptance with drop_repeat set, is reported back as dropped, and only a
+  // later acceptance counts as its request. A retry can be dropped again.
   typedef struct {
     longint due;
     int     half;
@@ -509,6 +510,7 @@ module tb_scan_ahead;
   longint cleared_cause   [         1:3];
   bit     left_counted    [          ];
   longint retries_twice;
+  longint entries_again;
   longint retry_delay_max;
   longint cover_left;
   longint probe_left;
@@ -849,6 +851,9 @@ module tb_scan_ahead;
             void'(kept.pop_front());
             lost++;
           end
+          if (tile_left[report_ty[h]*tiles_x+report_tx[h]] inside {LEFT_LOST, LEFT_REACHED}) begin
+            entries_again++;
+          end
           kept.push_back('{report_tx[h], report_ty[h], matched.offset, report_pin[h], -1});
         end
       end
@@ -1088,7 +1093,7 @@ module tb_scan_ahead;
           tile_index[idx] = accept_count[h];
           check_offset(h, tx, ty);
           near = near_commit();
-          if (drop_pct > 0 && !dropped_once[idx] && (near != 0 || $urandom_range(
+          if (drop_pct > 0 && (drop_repeat != 0 || !dropped_once[idx]) && (near != 0 || $urandom_range(
                   99
               ) < drop_pct)) begin
             dropped_once[idx] = 1'b1;
@@ -1570,6 +1575,7 @@ module tb_scan_ahead;
     demand_pct = 74;
     drop_pct = 0;
     drop_again_pct = 0;
+    drop_repeat = 0;
     retire_lag = 0;
     retry_bound = 0;
     cleared_by = 0;
@@ -1605,7 +1611,7 @@ module tb_scan_ahead;
         "cap": void'($sscanf(line, "cap %d %d %d", cap_per_10k, cap_min, cap_max));
         "steady": void'($sscanf(line, "steady %d", steady));
         "demand": void'($sscanf(line, "demand %d", demand_pct));
-        "drop": void'($sscanf(line, "drop %d %d", drop_pct, drop_again_pct));
+        "drop": void'($sscanf(line, "drop %d %d %d", drop_pct, drop_again_pct, drop_repeat));
         "retire": void'($sscanf(line, "retire %d %d %d", retire_lag, retry_bound, cleared_by));
         "seed": void'($sscanf(line, "seed %d", case_seed));
         "need_lines": void'($sscanf(line, "need_lines %d", need_lines));
@@ -1827,6 +1833,7 @@ module tb_scan_ahead;
     retries_cleared = 0;
     stale_reports = 0;
     retries_twice = 0;
+    entries_again = 0;
     retry_delay_max = 0;
     cover_left = 0;
     probe_left = 0;
@@ -1949,6 +1956,9 @@ module tb_scan_ahead;
            ));
     end
     if (drop_pct > 0 && retries_taken == 0) fail("no retry was taken");
+    if (drop_repeat != 0 && entries_again == 0) begin
+      fail("no tile entered the buffer again after its entry had left unoffered");
+    end
     if (cleared_by != 0 && cleared_cause[cleared_by] == 0) begin
       fail($sformatf("no retry was pending at the event of cause %0d", cleared_by));
     end
@@ -1968,6 +1978,9 @@ module tb_scan_ahead;
                retries_offered, retries_taken, retries_twice);
       $display("  %0d discarded at demand (%0d after they were due), %0d lost", retries_reached,
                retries_late, retries_lost);
+      if (drop_repeat != 0) begin
+        $display("  %0d entries of tiles whose earlier entry left unoffered", entries_again);
+      end
       $display("  %0d cleared (%0d at a frame end, %0d at an abort, %0d at a restart or skip)",
                retries_cleared, cleared_cause[1], cleared_cause[2], cleared_cause[3]);
       $display("  %0d reports ignored after a restart or skip", stale_reports);
