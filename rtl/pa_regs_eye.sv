@@ -131,10 +131,6 @@ module pa_regs_eye
   logic        [DBG_ADDR_W-1:0]              dbg_req_addr;
   logic        [AXI_DATA_W-1:0]              dbg_data;
 
-  function automatic coef_t coef_of(homography_t hom, int unsigned k);
-    return hom[(NUM_COEF-1-k)*COEF_W+:COEF_W];
-  endfunction
-
   function automatic word_t merge(word_t old, word_t data, logic [3:0] strb);
     word_t result;
     for (int b = 0; b < 4; b++) begin
