@@ -18,7 +18,7 @@ MODEL_TIMEOUT  ?= 300
 MODEL_THREADS  ?= $(JOBS)
 NAME           ?=
 
-export PYTHON JOBS VERILATOR_JOBS
+export PYTHON JOBS VERILATOR_JOBS PA_COVERAGE
 
 # ============================================================================
 # Shipped builds
@@ -39,13 +39,22 @@ BUILDS := \
 # Testbench builds stop only on errors, because warnings are the job of the
 # lint target and testbench code is not held to -Wall.
 # The generated models are compiled at -O1, because gcc takes many times
-# longer at the default -Os on their large functions for little gain.
+# longer at the default -Os on their large functions for little gain. Code
+# that runs once is compiled at -O0, because the coverage point table of a
+# large module takes gcc many minutes at -O1.
+# Test models carry line, branch and cover-point coverage, so that make
+# coverage reads the data of make test instead of simulating again.
+# PA_COVERAGE=0 builds them without it.
+PA_COVERAGE    ?= 1
+COVERAGE_FLAGS := $(if $(filter 0,$(PA_COVERAGE)),,--coverage-line --coverage-user \
+	dv/coverage/pa_coverage.vlt)
 UNIT_FLAGS := --binary --timing --assert -Wno-fatal --timescale 1ps/1ps \
 	--x-assign unique --x-initial unique -j $(VERILATOR_JOBS) --build-jobs $(VERILATOR_JOBS) \
-	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1"
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" $(COVERAGE_FLAGS)
 UNIT_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: all lint elab test unit model occupancy content mutants synth clean print-builds
+.PHONY: all lint elab test coverage unit model occupancy content mutants synth formal pnr clean \
+	print-builds
 
 all: lint elab test
 
@@ -104,8 +113,14 @@ export OBJCACHE CCACHE_DIR CCACHE_BASEDIR
 test:
 	@scripts/run_tests.sh dv/tests.list dv/known_failing.txt
 
+# Line and branch coverage of rtl/ and the cover points of the test plan,
+# from the data files of the last make test, which must have run first.
+coverage:
+	@scripts/run_coverage.sh
+
 # A unit test is dv/unit/NAME/tb.f with optional top.txt and args.txt. It
-# passes only if the simulator exits 0 and prints PASS.
+# passes only if the simulator exits 0 and prints PASS. Its coverage data go
+# to PA_COVERAGE_FILE, which make test sets for each test.
 unit:
 	@if [ -z "$(NAME)" ]; then echo "unit: NAME is not set"; exit 1; fi
 	@if [ ! -f dv/unit/$(NAME)/tb.f ]; then echo "unit: dv/unit/$(NAME)/tb.f is missing"; exit 1; fi
@@ -118,8 +133,11 @@ unit:
 	  --top-module $$top > build/unit/$(NAME)/build.log 2>&1 \
 	  || { grep -E "%Error" build/unit/$(NAME)/build.log | head -20; \
 	       echo "unit $(NAME): build failed"; exit 1; }; \
+	coverage=$${PA_COVERAGE_FILE:-build/unit/$(NAME)/coverage.dat}; \
+	rm -f $$coverage; \
 	status=0; \
-	build/unit/$(NAME)/sim $(UNIT_RUN_FLAGS) $$args > build/unit/$(NAME)/sim.log 2>&1 || status=$$?; \
+	build/unit/$(NAME)/sim $(UNIT_RUN_FLAGS) +verilator+coverage+file+$$coverage $$args \
+	  > build/unit/$(NAME)/sim.log 2>&1 || status=$$?; \
 	grep -vE "^- " build/unit/$(NAME)/sim.log | tail -40; \
 	if [ $$status -ne 0 ]; then echo "unit $(NAME): simulator exited with $$status"; exit 1; fi; \
 	if ! grep -q PASS build/unit/$(NAME)/sim.log; then echo "unit $(NAME): no PASS line"; exit 1; fi
@@ -158,7 +176,7 @@ content:
 # ============================================================================
 # Full-size cases and a full-width band of 512 lines, run side by side outside
 # CI. Each prints its result and one line of figures with the tree it was
-# built from.
+# built from. Their model is built without coverage.
 RELEASE_JOBS    ?= $(JOBS)
 RELEASE_TIMEOUT ?= 43200
 
@@ -167,7 +185,7 @@ release:
 	@cd dv/tests/cases && ls release_*.case | sed 's/\.case$$//' > ../../../build/release/cases.txt
 	@status=0; \
 	xargs -P $(RELEASE_JOBS) -I {} bash -c \
-	  'PA_TOP_BUILD=build/release PA_TOP_BUILD_JOBS=$(VERILATOR_JOBS) PA_TOP_TIMEOUT=$(RELEASE_TIMEOUT) \
+	  'PA_COVERAGE=0 PA_TOP_BUILD=build/release PA_TOP_BUILD_JOBS=$(VERILATOR_JOBS) PA_TOP_TIMEOUT=$(RELEASE_TIMEOUT) \
 	   dv/top/run_case.sh {} > build/release/{}.log 2>&1; rc=$$?; grep "^top-" build/release/{}.log; exit $$rc' \
 	  < build/release/cases.txt || status=1; \
 	exit $$status
@@ -227,6 +245,20 @@ synth:
 	  read seconds peak < $$log.time; \
 	  echo "synth: $$top synthesized in $$seconds s with a peak of $$((peak / 1024)) MB"; \
 	done
+
+# ============================================================================
+# Formal proofs
+# ============================================================================
+formal:
+	@scripts/run_formal.sh
+
+# ============================================================================
+# Layout
+# ============================================================================
+# Runs the OpenROAD flow to detailed routing for each unit of syn/pnr and
+# checks the flow's reports. Not part of CI.
+pnr:
+	@scripts/run_pnr.sh
 
 clean:
 	rm -rf build

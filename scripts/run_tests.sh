@@ -96,8 +96,8 @@ mapfile -t order < <(
 # ============================================================================
 # Run
 # ============================================================================
-# Each test gets its own folder and temporary folder, so that tests running
-# side by side never share a scratch file.
+# Each test gets its own folder, temporary folder and coverage data file, so
+# that tests running side by side never share a scratch file.
 run_one() {
   local name=$1
   local dir=$out/$name
@@ -105,7 +105,8 @@ run_one() {
   local status=0
   local TIMEFORMAT='%U %S'
   local user system
-  { time TMPDIR=$PWD/$dir/tmp timeout "$timeout_seconds" bash -c "${commands[$name]}" \
+  { time TMPDIR=$PWD/$dir/tmp PA_COVERAGE_FILE=$PWD/$dir/coverage.dat \
+    timeout "$timeout_seconds" bash -c "${commands[$name]}" \
     > "$dir/log" 2>&1 < /dev/null || status=$?; } 2> "$dir/time"
   read -r user system < "$dir/time"
   echo "$status $((SECONDS - start)) ${user%.*} ${system%.*}" > "$dir/status"

@@ -5,3 +5,6 @@ dv/checkers/pa_sampler_chk.sv
 dv/checkers/pa_tile_store_chk.sv
 dv/checkers/pa_cache_chk.sv
 dv/checkers/pa_cache_binds.sv
+dv/checkers/pa_cover_cache.sv
+dv/checkers/pa_cover_dir_half.sv
+dv/checkers/pa_cover_cache_binds.sv

@@ -3,3 +3,7 @@ dv/checkers/pa_fill_ring_chk.sv
 dv/checkers/pa_hdr_cache_chk.sv
 dv/checkers/pa_decomp_chk.sv
 dv/checkers/pa_fill_binds.sv
+dv/checkers/pa_cover_fill_path.sv
+dv/checkers/pa_cover_decomp.sv
+dv/checkers/pa_cover_hdr_cache.sv
+dv/checkers/pa_cover_fill_binds.sv

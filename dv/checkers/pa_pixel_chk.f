@@ -5,3 +5,7 @@ dv/checkers/pa_layer_fetch_chk.sv
 dv/checkers/pa_pixel_binds.sv
 dv/checkers/pa_mesh_fetch_chk.sv
 dv/checkers/pa_mesh_binds.sv
+dv/checkers/pa_cover_compositor.sv
+dv/checkers/pa_cover_coord_gen.sv
+dv/checkers/pa_cover_layer_fetch.sv
+dv/checkers/pa_cover_pixel_binds.sv

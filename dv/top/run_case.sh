@@ -72,12 +72,21 @@ if [ "$file_list" = dv/top/top.f ]; then
   fi
 fi
 
+# The model carries line, branch and cover-point coverage unless
+# PA_COVERAGE=0, as for the release runs.
+coverage=()
+if [ "${PA_COVERAGE:-1}" != 0 ]; then
+  coverage=(--coverage-line --coverage-user dv/coverage/pa_coverage.vlt)
+fi
+
 # PA_TOP_PREBUILT=1 runs the model already in the build folder as it is, so
 # that long runs started side by side are not rebuilt under each other.
 # Verilator skips identical inputs, so only a source change rebuilds. The
 # lock keeps parallel cases from building into the same folder at once.
 # The generated model is large, and gcc takes far longer at its default -Os
-# than at -O1, so the fast objects are built at -O1.
+# than at -O1, so the fast objects are built at -O1. Code that runs once is
+# built at -O0, because the coverage point table of an eye takes gcc many
+# minutes at -O1.
 if [ "${PA_TOP_PREBUILT:-0}" = 1 ]; then
   [ -x "$obj/tb_top" ] || fail "no prebuilt model in $obj"
 else
@@ -85,8 +94,8 @@ else
   flock 9 || exit 1
   verilator --binary --timing --assert -Wno-fatal \
     --x-assign unique --x-initial unique --timescale 1ps/1ps \
-    --top-module tb_top -f "$file_list" "${extra[@]}" \
-    --Mdir "$obj" -o tb_top -j "$build_jobs" --build-jobs "$build_jobs" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1" \
+    --top-module tb_top -f "$file_list" "${extra[@]}" "${coverage[@]}" \
+    --Mdir "$obj" -o tb_top -j "$build_jobs" --build-jobs "$build_jobs" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
     > "$build/build.log" 2>&1
 ) 9> "$build/build.lock" || fail "build, see $build/build.log"
 fi
@@ -101,11 +110,15 @@ fi
 # ----------------------------------------------------------------------------
 
 # The simulator stays in the caller's process group, so that a runner that
-# times the whole case out stops the simulator too.
+# times the whole case out stops the simulator too. Coverage data go to
+# PA_COVERAGE_FILE, which make test sets for each test.
+coverage_file=${PA_COVERAGE_FILE:-$out_dir/coverage.dat}
+rm -f "$coverage_file"
 sim_start=$(date +%s)
 timeout --foreground "$sim_timeout" "$obj/tb_top" \
   +case_dir="$case_dir" +out_dir="$out_dir" +seed="$seed" \
-  +verilator+seed+"$seed" +verilator+rand+reset+2 > "$out_dir/sim.log" 2>&1
+  +verilator+seed+"$seed" +verilator+rand+reset+2 \
+  +verilator+coverage+file+"$coverage_file" > "$out_dir/sim.log" 2>&1
 sim_status=$?
 sim_seconds=$(($(date +%s) - sim_start))
 [ "$sim_status" -eq 124 ] && echo "top-$case_name: simulation timed out after $sim_timeout s"

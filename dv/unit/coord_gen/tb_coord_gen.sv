@@ -46,6 +46,8 @@ module tb_coord_gen;
   homography_t slice_hom      [ MaxSlices];
   int          num_slices;
   int          ready_percent;
+  int          hold_max = 0;
+  int          hold_left = 0;
   int          rows_mode;
   int          latch_percent;
   int          check_stride;
@@ -109,9 +111,19 @@ module tb_coord_gen;
   // ==========================================================================
   // Output ready and cycle count
   // ==========================================================================
+  // Holds draw no random numbers while hold_max is 0, so that the other
+  // frames keep their stimulus.
   always_ff @(posedge clk) begin
-    cycle         <= cycle + 1;
-    quad_if.ready <= ($urandom % 100) < ready_percent;
+    cycle <= cycle + 1;
+    if (hold_left != 0) begin
+      quad_if.ready <= 1'b0;
+      hold_left     <= hold_left - 1;
+    end else if (hold_max != 0 && ($urandom % 100) < 2) begin
+      quad_if.ready <= 1'b0;
+      hold_left     <= int'($urandom % hold_max) + 1;
+    end else begin
+      quad_if.ready <= ($urandom % 100) < ready_percent;
+    end
   end
 
   // ==========================================================================
@@ -506,6 +518,17 @@ module tb_coord_gen;
     $display("abort after %0d quads, nothing emitted for 220 clocks", quads_seen);
     start_frame();
     finish_frame("after-abort");
+
+    // Narrowest cells with the output held in long stretches
+    setup_frame(128, 128, 1'b1);
+    fill_mesh(2000, 300, 1'b0);
+    for (int s = 0; s < num_slices; s++) slice_hom[s] = envelope_hom(512, 128, 1.0, 2.0e-5);
+    ready_percent = 100;
+    latch_percent = 100;
+    hold_max      = 400;
+    start_frame();
+    finish_frame("cw8-held");
+    hold_max = 0;
 
     $display(
         "coordinates checked %0d, pixels checked %0d (out of range %0d), skipped %0d, errors %0d",

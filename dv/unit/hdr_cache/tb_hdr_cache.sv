@@ -120,7 +120,20 @@ module tb_hdr_cache;
   int          hdr_err_events = 0;
   int          errors = 0;
 
-  assign hdr_rd.req_ready = rst_n;
+  // Refused header reads
+  bit          refuse_reads = 1'b0;
+  bit          refuse_random = 1'b0;
+  int unsigned refuse_left = 0;
+
+  always_ff @(posedge clk) begin
+    if (refuse_left != 0) begin
+      refuse_left <= refuse_left - 1;
+    end else if (refuse_random && $urandom_range(0, 15) == 0) begin
+      refuse_left <= $urandom_range(1, 60);
+    end
+  end
+
+  assign hdr_rd.req_ready = rst_n && !refuse_reads && refuse_left == 0;
 
   always_ff @(posedge clk) begin
     hdr_rd.rsp_valid <= 1'b0;
@@ -483,6 +496,24 @@ module tb_hdr_cache;
     end
   endtask
 
+  // Pending and locked line of a sector whose read is not yet taken. The
+  // status word is decoded here, because read_status expects every line's
+  // sector to have been read already.
+  task automatic find_unread(input int sector, output int found);
+    found = -1;
+    for (int way = 0; way < 4; way++) begin
+      logic   [AXI_DATA_W-1:0] word;
+      longint                  edge_at;
+      int                      line;
+      line = 4 * ((sector % SecCols) % Sets) + way;
+      debug_read(line, 1'b1, word, edge_at);
+      if (word[1:0] == 2'd1 && word[2] && int'(word[22:16]) * SecCols + int'(word[13:8]) == sector)
+      begin
+        found = line;
+      end
+    end
+  endtask
+
   // ==========================================================================
   // Scenarios
   // ==========================================================================
@@ -666,12 +697,46 @@ module tb_hdr_cache;
                seen_after);
     end
 
-    // Random lookups and prefetches over a few bad sectors
+    // Full read queue: one miss per MSHR waits while every header read is
+    // refused, and a hit is still served behind them. The refusal changes on
+    // the falling edge, so that the cache and its checkers see the same ready.
+    @(negedge clk);
+    refuse_reads = 1'b1;
+    reads_before = hdr_reads;
+    for (int k = 0; k < HDR_IDS; k++) begin
+      lookup(20 + k, 8 * k + 1, 49);
+    end
+    repeat (20) @(posedge clk);
+    check(hdr_reads == reads_before, "header read taken while reads were refused");
+    for (int k = 0; k < HDR_IDS; k++) begin
+      int line;
+      check(res_seq[20+k] != ent_seq[20+k], $sformatf(
+            "refused miss %0d completed without its read", k));
+      find_unread(sector_of(8 * k + 1, 49), line);
+      check(line >= 0, $sformatf("refused miss %0d has no pending locked line", k));
+    end
+    lookup(28, 9, 5);
+    wait_result(28);
+    check(hdr_reads == reads_before, "hit behind the full read queue issued a read");
+    @(negedge clk);
+    refuse_reads = 1'b0;
+    for (int k = 0; k < HDR_IDS; k++) begin
+      retire(20 + k);
+    end
+    retire(28);
+    check(hdr_reads == reads_before + HDR_IDS, $sformatf(
+          "%0d header reads for %0d refused misses", hdr_reads - reads_before, HDR_IDS));
+    $display("tb_hdr_cache: full read queue: %0d misses held, hit served at cycle %0d",
+             HDR_IDS, ent_res_at[28]);
+
+    // Random lookups and prefetches over a few bad sectors, with header
+    // reads refused in random stretches
     for (int s = 0; s < Sectors; s++) begin
       bad[s] = ($urandom_range(0, 15) == 0);
     end
-    lat_max    = 200;
-    next_entry = 20;
+    lat_max       = 200;
+    next_entry    = 20;
+    refuse_random = 1'b1;
     fork
       begin : random_debug
         forever begin
@@ -718,6 +783,8 @@ module tb_hdr_cache;
     end
     wait (!dbg_outstanding);
     disable random_debug;
+    refuse_random = 1'b0;
+    wait (refuse_left == 0 && !hdr_rd.req_valid);
     $display("tb_hdr_cache: random: %0d results, %0d tile requests, %0d header reads", results,
              tile_reqs, hdr_reads);
     repeat (10) @(posedge clk);
