@@ -1345,6 +1345,11 @@ a frame where a pose step moves the source window back over rows that the
 frame has already read, because the tiles of those rows have been replaced by
 then and are read again.
 
+The smallest lead at which the envelope of sections 16.2 and 16.3 holds is
+PREFETCH.LEAD 4, the reset value. PREFETCH.LEAD 1 underflows at full size
+where a new tile row enters at roll 0 and scale 0.8, and leads of 2 and 3
+lines are not specified.
+
 16.4 Chromatic spread
 ---------------------
 

@@ -56,16 +56,28 @@ The block as built has the following features.
 - A scan-ahead prefetcher per eye that walks the output raster up to
   PREFETCH.LEAD lines (4 by default) ahead of the demand path at one 8-pixel
   probe per clock, with its own coarse mapping and mesh reads, duplicate
-  filters, header prefetch, restart on a pose commit and skip forward.
+  filters, header prefetch, restart on a pose commit and skip forward. A
+  prefetch that the directory drops is offered once more when the pins of
+  its set have retired, from a retry buffer of 4 entries per half.
 - Exact coordinates: homography plus per-channel lens mesh, floored once to
   1/64 pixel through a pipelined reciprocal with remainder correction.
 - Bilinear filtering with clamp or border color, three head-locked layers
-  read row by row into per-layer FIFOs and blended with premultiplied alpha,
+  read row by row into per-layer FIFOs of 384 quads, each layer with up to 16
+  reads in flight on its own AXI ID, within a budget of 1,024 visible layer
+  pixels per line at full-size timing, and blended with premultiplied alpha,
   4 x 4 ordered dither to 10, 8 or 6 bits, dual-clock output FIFOs with
   underflow substitution and resynchronization by frame number.
 - Performance and error counters that count every event in its own clock,
   and a debug window onto memory, the tile store, the directory and the
   header cache.
+
+- A lens mesh with lateral chromatic correction is supported up to a
+  vertical red-to-blue separation of 5.75 source pixels at the top and bottom
+  of the output's center column (radial mesh of 40 source pixels at the
+  corners, default prefetch lead). The tightest pose is roll 0 at scale 1.0,
+  where a cache half then holds up to 510 of its 512 tiles. Beyond that,
+  tiles are fetched again at every tile-row change and the eye can
+  underflow. The specification states the limit in its envelopes.
 
 doc/known_issues.rst lists every open item, missed target and check that was
 not run.
@@ -89,11 +101,14 @@ The results are listed in the following table.
 | All-raw tiles at roll 0 scale 0.8, roll +10 and -10 at scale 0.8 and 1.3 | no underflow, frame exact | no underflow | top-roll0_raw, top-roll10_s08_raw, top-roll10_s13_raw |
 | Fetch amplification on the 768 window (tile and header bytes over the footprint) | 1.004 (roll 0 and roll 10 at scale 0.8), 1.015 (roll 10 at scale 1.3) | at most 1.15 | top-roll0_raw, top-roll10_s08_raw, top-roll10_s13_raw |
 | Smallest prefetch lead after it was first reached, measured at the panel | 3.49 to 7.73 lines | at least 2,048 pixels (2.67 lines) | top-roll0_raw, top-roll10_s08_raw, top-roll10_s13_raw |
+| Demand misses that no prefetch covered (MISSES over MISSES + PREFETCH_FILLS) | 1.04 % and 0.03 % at roll 0 (eye 0 and 1), 0 % at roll 10, the same before and after the prefetch retry, because these cases drop no prefetch | reported | top-roll0_raw, top-roll10_s08_raw, top-roll10_s13_raw |
 | CPU pose commits at random points, per-slice pose checks | every frame exact, no underflow | exact | top-pose_random, top-pose_sweep |
 | Pose step outside the pose-change envelope | underflow as specified, next frame exact | as specified | top-pose_step_outside |
 | Pose step inside the pose-change envelope | no underflow, every frame exact, amplification up to 1.610 (eye 1 frame 1, where the step revisits rows already read) | no underflow | top-pose_step_inside |
 | Layers at column 0, the last quad column, first and last line, one quad, clipped and shadowed | bit-exact | bit-exact | top-layer_edges, top-layer_bounds, top-layer_shadow |
-| Three overlapping narrow layers at the layer budget | eye 1 underflows at line 303 | no underflow | top-layer_overlap (known failing) |
+| Three overlapping narrow layers at the layer budget | bit-exact, no underflow | no underflow | top-layer_overlap |
+| Layers at the budget: three layers of 1 to 4 quads on every line, one layer as wide as the budget, read errors on the last read of a piece | bit-exact, no underflow, every visible quad read once in the specified bursts, 16 reads in flight on each layer ID | no underflow | top-layer_narrow, top-layer_wide, top-layer_piece_error |
+| Rows of 257 and 258 quads crossing a 4 KB and a piece boundary on every line, 3072-pixel lines (1 and 2 quads above the budget) | bit-exact, no underflow | exact, underflow allowed | top-layer_cross |
 | SLVERR and DECERR on tile data, headers (also with fills pending), mesh rows, layer rows and debug reads | outcomes as specified, counters equal the memory model, next frame exact | as specified | top-err_tile_data, top-err_header, top-err_hdr_pending, top-err_mesh_rows, top-err_layer_rows, top-tile_error |
 | 50 us memory stall, with and without layers | underflow, fallback color, counted, interrupt, next frame bit-exact | next frame exact | top-stall_underflow, top-err_stall_layers |
 | Four-frame soak with random errors on every client and a stall | no hang, every frame exact or recovered, error counters equal the memory model | as specified | top-soak_errors |
@@ -102,23 +117,25 @@ The results are listed in the following table.
 | Commit and pose commit swept across the swap and latch cycles | outcomes as specified | as specified | unit-regs, top-commit_sweep, top-pose_sweep |
 | Prefetcher against the model's footprint, 25 scenarios (roll, scale, perspective, lens mesh, border, LEAD 0 to 8, commits, skips, aborts) | 0 footprint tiles missed | 0 | unit-scan_ahead |
 | Prefetcher walk rate | 7.37 pixels per clock at LEAD 8, against a demand rate of 2.81 | at least twice the demand rate | unit-scan_ahead |
-| Layer fetch, 80 random frames with aborts and read errors | 49,169 quads exact, no compositor wait at 150 ns to 1 us | no wait at full rate | unit-layer_fetch |
+| Dropped prefetches offered again, 7 scenarios (10 % of first acceptances dropped, minimum lead, repeated drops, drops pending at frame end, abort and pose commit) | 0 footprint tiles missed apart from tiles that the specification leaves to demand (counted per scenario), every retry equal to the checker's model of the retry buffer | 0 | unit-scan_ahead_drops |
+| Layer fetch: rows of every width class from 1 quad to a full line, 4 KB and piece crossings, errors on the last read of a piece, aborts with 16 reads on one ID, budget frames at 150 ns to 1 us | 202,970 quads exact, 0 compositor waits at the budget, at most 16 reads in flight per layer | no wait at the budget | unit-layer_fetch |
 | Coordinates against a double-precision computation with one floor | 3,653,112 coordinates, 0 mismatches | exact | unit-coord_gen |
 | Coordinate generator rate | 1.0000 quads per clock | 1 | unit-coord_gen |
 | Decoder rate, raw and incompressible base-plus-residual tiles | 8.00 clocks per tile | 8 or better | unit-decomp |
 | Cache rate at roll 10 degrees, scale 0.8 | 1.000 quads per clock | 1 | unit-cache_rate |
 | Cache rate at 2 texels across, 0.67 down | 0.987 warm, 0.933 cold | 1 | unit-cache_rate (known failing) |
-| AXI R beats per clock, 48 tile reads in flight | 0.856 at 150 ns to 1 us | 1 | unit-axi_fill |
+| AXI R beats per clock, 48 tile reads in flight | 0.827 at 150 ns to 1 us | 1 | unit-axi_fill |
 | Reference model against SciPy map_coordinates (order 1) | 100.0 % identical on 24 random 64 x 64 homographies | within 1 LSB | model-selftest |
 | Cache protocol models (pipeline model with 2 queued quads) | no error, 649,118 and 3,724,963 states | no error | make model |
 | Live tiles per 8-way set over roll -10 to +10, scale 0.8 to 1.3, identity mesh | 10 | 8 ways | make occupancy (fails) |
-| Full size, three frames, both eyes, all raw, steady head motion, roll 0, +10 and -10 with scale 0.8 (eye 0) and 1.3 (eye 1), directory before the raster-position replacement | no underflow; amplification 1.004 / 1.005 at roll 0, 1.360 / 1.010 at +10 and 1.418 / 1.062 at -10 (eye 0 / eye 1, worst frame) | no underflow, at most 1.15 | make release (release_roll0, release_roll_plus10, release_roll_minus10) |
-| Full size as above with the raster-position replacement, frames 0 and 1 (the runs were stopped in frame 2) | no underflow at roll 0, +10 and -10; amplification 1.012 / 1.007 at +10 and 1.079 / 1.007 at -10 (worst frame), not computed at roll 0 | no underflow, at most 1.15 | make release (release_roll0, release_roll_plus10, release_roll_minus10) |
-| Full-width band of 512 lines at roll -10 and +10, scale 0.8, two frames | no underflow; amplification 1.069 (eye 0), 1.015 (eye 1) | at most 1.15 | make release (release_band) |
-| Full size, one frame per eye against the model, noise, lens mesh 0.010 with chromatic spread 0.1, roll 7 with perspective and roll -10, per-slice motion | 100.0000 % of channels within 1 LSB, largest error 0 LSB, no underflow | 99.9 % within 1 LSB, never over 2 LSB | make release (release_accuracy) |
-| Full size, three frames, lens mesh 0.013 with chromatic spread 0.375 | one underflow per eye in every frame (capacity limit), amplification not measurable | reported | make release (release_lens) |
-| One eye (pa_eye_flat), ASAP7 slow corner, before placement, data pins only | 1,477,765 cells, 170,176 flops, 175 macros, 364,567 um2; setup slack +212.2 ps at 320 MHz and +2,605.0 ps at 232 MHz, hold +47.9 ps | no negative slack | make synth (a tree before the directory and prefetch timing changes) |
-| One eye with the directory select stage, units re-mapped alone and timed as one netlist | 1,524,402 cells, 171,392 flops, 367,880 um2; setup slack +302.3 ps and +2,573.7 ps, hold +47.9 ps | no negative slack | make synth flow, assembled outside the make target |
+| Full size, three frames, both eyes, all raw, steady head motion, roll 0, +10 and -10 with scale 0.8 (eye 0) and 1.3 (eye 1), PREFETCH.LEAD 4 | no underflow in any frame; amplification per frame 1.004 / 1.005 at roll 0, 1.011 to 1.013 / 1.007 at +10, 1.046 to 1.051 / 1.007 at -10 (eye 0 / eye 1); smallest lead 2.13 lines (6,543 pixels) | no underflow, at most 1.15 | make release (release_roll0, release_roll_plus10, release_roll_minus10) |
+| Full-width band of 512 lines at roll -10 and +10, scale 0.8, two frames, tree before the prefetch retry | no underflow; amplification 1.069 (eye 0), 1.015 (eye 1) | at most 1.15 | make release (release_band) |
+| Full size, one frame per eye against the model, noise, lens mesh 0.010 with chromatic spread 0.1, roll 7 with perspective and roll -10, per-slice motion | 100.0000 % of channels within 1 LSB, largest error 0 LSB, no underflow, amplification 1.030 / 1.078 | 99.9 % within 1 LSB, never over 2 LSB | make release (release_accuracy) |
+| Full size, three frames, lens mesh at the limit (5.75 pixels between red and blue), roll +10 scale 0.8 and roll -10 scale 1.3 | no underflow, amplification 1.046 to 1.052 / 1.147 to 1.150, eye 0 frame 0 100.0000 % within 1 LSB | no underflow | make release (release_lens_limit) |
+| Full size, three frames, roll 0 scale 1.0, lens mesh at the limit (eye 0) and at 8 pixels (eye 1) | eye 0 no underflow, amplification 1.027 to 1.044; eye 1 underflows in every frame | no underflow within the limit | make release (release_lens_roll0) |
+| Full size, three frames, lens mesh of 15 pixels between red and blue | one underflow per eye in every frame (beyond the limit) | reported | make release (release_lens) |
+| Live tiles of the fuller cache half with a lens mesh, roll -10 to +10, scale 0.8 to 1.3, lead 4 | 510 of 512 at 5.75 pixels (roll 0, scale 1.0), 522 at 6.00 | 512 | make occupancy |
+| One eye (pa_eye_flat), ASAP7 slow corner, before placement, data pins only, tree before the directory split, prefetch retry and layer reads per ID | 1,578,962 cells, 181,864 flops, 175 macros, 377,573 um2; setup slack +242.8 ps at 320 MHz and +2,605.0 ps at 232 MHz, hold +47.9 ps; largest units directory 523,020 cells, coordinate generator 470,042 | no negative slack | make synth |
 | Shared units (pa_shared_flat: registers and display timing) | 29,451 cells, 5,807 flops, 4,223 um2; setup slack +716.6 ps and +2,905.5 ps | no negative slack | make synth |
 
 ## Repository
