@@ -66,11 +66,23 @@ K-7   Synthesis of the final tree, layout and      make synth ran on the tree be
                                                    synthesized again, because one eye takes
                                                    2.7 hours. The whole top is not synthesized
                                                    (one eye and the shared units apart). make
-                                                   pnr lays out only the units of its table in
-                                                   the README, and the gate-level test of a
-                                                   synthesized netlist does not exist, because
-                                                   the design has no parameters for a reduced
-                                                   top
+                                                   pnr completed pa_frame_ctrl and pa_counters
+                                                   clean. pa_shared_flat and pa_hdr_cache
+                                                   passed global route on their second attempt
+                                                   and then ran out of the 9 GB memory cap in
+                                                   detailed route, after thousands of hold
+                                                   buffers at RAM inputs driven straight from
+                                                   ports, whose minimum input delay does not
+                                                   include the launching clock's tree delay.
+                                                   pa_fill_ring did not finish, and
+                                                   pa_mesh_fetch and pa_out_fifo were not run.
+                                                   Units
+                                                   above 40,000 cells (coordinate generator,
+                                                   directory, decoder, compositor, sampler and
+                                                   others) are not laid out, because the RTL
+                                                   has no size parameters for reduced layouts.
+                                                   The gate-level test of a synthesized
+                                                   netlist does not exist for the same reason
 K-8   Retry buffer overflows at full size          release_accuracy (final tree): eye 0
                                                    retried 5,267 dropped prefetches and
                                                    discarded 4,539 reports from a full buffer,

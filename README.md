@@ -137,6 +137,9 @@ The results are listed in the following table.
 | Live tiles of the fuller cache half with a lens mesh, roll -10 to +10, scale 0.8 to 1.3, lead 4 | 510 of 512 at 5.75 pixels (roll 0, scale 1.0), 522 at 6.00 | 512 | make occupancy |
 | One eye (pa_eye_flat), ASAP7 slow corner, before placement, data pins only, tree before the directory split, prefetch retry and layer reads per ID | 1,578,962 cells, 181,864 flops, 175 macros, 377,573 um2; setup slack +242.8 ps at 320 MHz and +2,605.0 ps at 232 MHz, hold +47.9 ps; largest units directory 523,020 cells, coordinate generator 470,042 | no negative slack | make synth |
 | Shared units (pa_shared_flat: registers and display timing) | 29,451 cells, 5,807 flops, 4,223 um2; setup slack +716.6 ps and +2,905.5 ps | no negative slack | make synth |
+| Layout of pa_frame_ctrl, whole, ASAP7, WC and BC | 340 cells, 39.6 um2, 384 nets routed, 0 unrouted, 0 DRC violations; core setup +760.8 ps (WC) and +1,034.3 ps (BC), hold +49.0 ps and +56.0 ps | routed, no violation, no negative slack | make pnr |
+| Layout of pa_counters, whole (32 counters), ASAP7, WC and BC | 8,032 cells, 1,140.1 um2, 8,110 nets routed, 0 unrouted, 0 DRC violations; core setup +1,428.9 ps (WC) and +1,820.9 ps (BC), hold +30.7 ps and +32.5 ps | routed, no violation, no negative slack | make pnr |
+| Layout of pa_shared_flat and pa_hdr_cache, whole, two attempts each | global route clean on the second attempt, detailed route stopped by the 9 GB memory cap; slack after global route +70.1 ps and +308.4 ps setup (WC), +10.4 ps and +10.3 ps hold (BC) | routed, no violation, no negative slack | make pnr (missed) |
 
 ## Repository
 
