@@ -148,4 +148,22 @@ K-16  Amplification at the lens limit              make release, release_lens_li
                                                    -10, scale 1.3, 5.75 pixels) read 1.147,
                                                    1.150 and 1.149 times its footprint, at the
                                                    target of 1.15
+K-17  Formal proofs incomplete and outside CI      make formal runs nine SymbiYosys tasks. The
+                                                   output FIFO proof passes unbounded (abc
+                                                   pdr, 39 s) and its cover task reaches every
+                                                   cover point at depth 40. The AXI engine
+                                                   with fill ring and the sample queue with
+                                                   sampler stop in elaboration, because their
+                                                   harnesses need size parameters that the RTL
+                                                   does not have yet, and the directory proof
+                                                   at full size timed out after 420 s. make
+                                                   formal therefore fails and is not part of
+                                                   the test command. The concurrent forms of
+                                                   the output FIFO properties run in make test
+K-18  CI time                                      The test command pinned to 2 cores of a
+                                                   loaded machine took 2,994 s before make
+                                                   coverage joined it, within the 90 minutes
+                                                   of a 2-core machine but above the 30
+                                                   minutes that CI aims at on 8 cores. The
+                                                   8-core time is in the README
 ===== ============================================ ===========================================

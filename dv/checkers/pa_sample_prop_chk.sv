@@ -1,0 +1,138 @@
+// ============================================================================
+// pa_sample_prop_chk.sv : bounded in-order service of queued quads
+// ============================================================================
+
+module pa_sample_prop_chk
+  import pa_pkg::*;
+  import pa_cache_pkg::*;
+#(
+    parameter int unsigned QUEUE_DEPTH = SAMPLE_QUEUE_DEPTH,
+    parameter int unsigned TICKETS     = FILL_RING_ENTRIES,
+    parameter int unsigned FILL_BOUND  = 64,
+    parameter int unsigned READY_GAP   = 4,
+    parameter int unsigned TAG_W       = OUT_Y_W + OUT_QX_W
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                discard,
+    input logic                pick,
+    input logic                in_valid,
+    input logic                in_ready,
+    input logic                in_last,
+    input logic    [TAG_W-1:0] in_tag,
+    input ticket_t             issued,
+    input ticket_t             completed,
+    input logic                done_valid,
+    input logic                block,
+    input logic                out_valid,
+    input logic                out_ready,
+    input logic    [TAG_W-1:0] out_tag
+);
+
+  // A quad is served once its last record has entered the queue. It waits
+  // for the fills already in flight, then for every quad ahead of it in the
+  // queue, the sampler and its output buffer, one compositor grant each.
+  localparam int unsigned OutSlots = 8;
+  localparam int unsigned Latency = 8;
+  localparam int unsigned BOUND = TICKETS * FILL_BOUND +
+      (QUEUE_DEPTH + OutSlots + 1) * READY_GAP + Latency;
+  localparam int unsigned AgeW = $clog2(BOUND + 2);
+  localparam int unsigned CountW = $clog2(QUEUE_DEPTH + OutSlots + 2) + 1;
+
+  typedef logic [AgeW-1:0] age_t;
+  typedef logic [CountW-1:0] count_t;
+
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+  // The bound holds while the oldest fill in flight completes within
+  // FILL_BOUND clocks, the compositor is ready at least once in every
+  // READY_GAP clocks and no debug read takes the store.
+  logic [$clog2(FILL_BOUND+2)-1:0] fill_age;
+  logic [ $clog2(READY_GAP+1)-1:0] ready_gap;
+  logic                            env_ok;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || discard || done_valid || issued == completed) begin
+      fill_age <= '0;
+    end else if (fill_age <= FILL_BOUND) begin
+      fill_age <= fill_age + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || out_ready) begin
+      ready_gap <= '0;
+    end else if (ready_gap != READY_GAP) begin
+      ready_gap <= ready_gap + 1'b1;
+    end
+  end
+
+  assign env_ok = fill_age <= FILL_BOUND && ready_gap < READY_GAP && !block;
+
+  // ==========================================================================
+  // Watched quad
+  // ==========================================================================
+  // One quad at a time is watched, picked freely among those that enter.
+  // Quads are counted in and out, so the watched quad must leave as the
+  // quad of its own index.
+  count_t            quads_in;
+  count_t            quads_out;
+  logic              watching;
+  count_t            watch_index;
+  logic  [TAG_W-1:0] watch_tag;
+  age_t              watch_age;
+  logic              quad_in;
+  logic              quad_out;
+  logic              watch_out;
+
+  assign quad_in   = in_valid && in_ready && in_last;
+  assign quad_out  = out_valid && out_ready;
+  assign watch_out = watching && quad_out && quads_out == watch_index;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || discard) begin
+      quads_in  <= '0;
+      quads_out <= '0;
+    end else begin
+      quads_in  <= quads_in + count_t'(quad_in);
+      quads_out <= quads_out + count_t'(quad_out);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || discard || !env_ok || watch_out) begin
+      watching <= 1'b0;
+    end else if (!watching && quad_in && pick) begin
+      watching    <= 1'b1;
+      watch_index <= quads_in;
+      watch_tag   <= in_tag;
+      watch_age   <= '0;
+    end else if (watching && watch_age <= BOUND) begin
+      watch_age <= watch_age + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+`ifdef FORMAL
+  always_comb begin
+    if (rst_n && !discard && env_ok) begin
+      a_quad_served : assert (!watching || watch_age < BOUND);
+      a_quad_in_order : assert (!watch_out || out_tag == watch_tag);
+    end
+  end
+`else
+  a_quad_served :
+  assert property (@(posedge clk) disable iff (!rst_n || discard || !env_ok)
+      watching |-> watch_age < age_t'(BOUND))
+  else $error("sample path: quad %0d waiting for %0d clocks", watch_index, watch_age);
+
+  a_quad_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n || discard || !env_ok)
+      watch_out |-> out_tag == watch_tag)
+  else $error("sample path: quad %0d left out of order", watch_index);
+`endif
+
+endmodule

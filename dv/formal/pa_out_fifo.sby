@@ -1,0 +1,28 @@
+# ============================================================================
+# pa_out_fifo.sby : output FIFO frame ownership proof
+# ============================================================================
+
+[tasks]
+prove
+reach
+
+[options]
+prove: mode prove
+reach: mode cover
+reach: depth 40
+
+[engines]
+prove: abc pdr
+reach: smtbmc yices
+
+[script]
+read_slang --no-synthesis-define -D FORMAL --top pa_out_fifo_fv -f rtl/pa_lib.f rtl/pa_pkg.sv rtl/pa_out_if.sv rtl/pa_frame_if.sv rtl/pa_disp_if.sv rtl/pa_stream_if.sv rtl/pa_out_fifo.sv dv/checkers/pa_out_fifo_prop_chk.sv dv/checkers/pa_ctrl_prop_binds.sv dv/formal/pa_out_fifo_fv.sv
+prep -top pa_out_fifo_fv
+memory_map
+opt_clean
+formalff -declockgate
+
+[files]
+rtl rtl
+dv/checkers dv/checkers
+dv/formal dv/formal

@@ -1,0 +1,30 @@
+# ============================================================================
+# pa_tile_dir.sby : directory victim eligibility proof
+# ============================================================================
+
+[tasks]
+prove
+reach
+
+[options]
+prove: mode bmc
+prove: depth 32
+reach: mode bmc
+reach: depth 24
+
+[engines]
+prove: abc bmc3
+reach: abc bmc3
+
+[script]
+prove: read_slang --no-synthesis-define -D FORMAL -D PA_CACHE_SLOTS=32 --top pa_tile_dir_fv -f rtl/pa_lib.f -f rtl/pa_cache.f rtl/pa_pkg.sv rtl/pa_frame_if.sv rtl/pa_fill_done_if.sv rtl/pa_fill_req_if.sv rtl/pa_pref_if.sv rtl/pa_quad_if.sv dv/checkers/pa_tile_dir_prop_chk.sv dv/formal/pa_tile_dir_fv.sv
+reach: read_slang --no-synthesis-define -D FORMAL -D PA_REACH -D PA_CACHE_SLOTS=32 --top pa_tile_dir_fv -f rtl/pa_lib.f -f rtl/pa_cache.f rtl/pa_pkg.sv rtl/pa_frame_if.sv rtl/pa_fill_done_if.sv rtl/pa_fill_req_if.sv rtl/pa_pref_if.sv rtl/pa_quad_if.sv dv/checkers/pa_tile_dir_prop_chk.sv dv/formal/pa_tile_dir_fv.sv
+prep -top pa_tile_dir_fv
+flatten
+reach: chformal -remove c:u_prop.*
+setundef -zero -init w:u_half.u_slots.st_tag w:u_half.u_slots.st_ticket w:u_half.u_slots.st_pin w:u_half.u_slots.st_stamp w:u_half.u_slots.st_pf_fill
+
+[files]
+rtl rtl
+dv/checkers dv/checkers
+dv/formal dv/formal

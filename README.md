@@ -160,36 +160,42 @@ The test command, which CI runs from .ci/run, is
 
 ```
 make elab &
-make lint test mutants
+make lint test coverage mutants
 ```
 
 Elaboration runs beside the other targets because it takes a few minutes on
 one core and shares nothing with them. Every Verilator build goes through
 ccache when it is installed. `make test` builds the top-level model once as
 its own step, runs unit tests meanwhile and then starts the longest tests
-first. Twenty-one top-level cases run a 256-line window or one or two frames
-where more would check nothing new, and each says why in its file. `make test` prints the elapsed and CPU
-seconds of every test at the end and writes them to build/test/times.tsv.
-make mutants applies each of the 36 rows of dv/mutants.tsv to a copy of the
-tree and runs its catching test, and it takes a test's pass in make test as
-the baseline when no source is newer. In the run below 34 were killed, and
-m010 and m028 are waived as equivalent with the reason in their rows.
+first. Top-level cases that need no full frame run a 256-line window or one
+or two frames, and each says why in its file. `make test` prints the elapsed
+and CPU seconds of every test at the end and writes them to
+build/test/times.tsv. The test models carry line, branch and cover-point
+coverage, so `make coverage` reads the data files of the last `make test`
+instead of simulating again. It fails below 90 % of the line or branch points
+of rtl/, on a missing or unreadable data file and on a cover point of
+doc/test_plan.rst that no test hit. Its exclusions are listed with their
+reasons in dv/coverage/exclusions.txt. `make mutants` applies each of the 36
+rows of dv/mutants.tsv to a copy of the tree and runs its catching test, and
+it takes a test's pass in make test as the baseline when no source is newer.
+In the runs below 34 were killed, and m010 and m028 are waived as equivalent
+with the reason in their rows. `make formal` is not yet part of the test
+command (see the known issues).
 
-A clean-clone run of .ci/run took 956 s (16 minutes) on 8 cores, with three
-full-size release simulations running beside it. Of this, make test took
-739 s of wall time (3,574 CPU seconds, 53 tests of which 3 are known
-failing) and make mutants 201 s. This
-is above the ten minutes that CI aims at. make test with JOBS=2, pinned to two
-cores of the same loaded machine, took 2,161 s (36 minutes, 3,525 CPU
-seconds) on a tree that differed only in the CPU model's bus owners and the
-prefetch drop test.
+The CI times are listed in the following table.
+
+| Run | Time | Tree |
+|---|---|---|
+| .ci/run of lint, test, mutants and elab, pinned to 2 cores of a loaded machine | 2,994 s (make test 2,453 s wall and 3,814 CPU seconds, 56 passed and 1 known failing; make mutants 520 s) | the tree before make coverage joined the test command, with the same tests and models |
 
 `make model` runs the Murphi models of the tile cache protocol,
 `make occupancy` the set-occupancy check, `make content` regenerates the
 ffmpeg test content, `make release` runs the full-size cases
 (dv/tests/cases/release_*.case) side by side and prints one line of figures
-per run, and `make synth` synthesizes one eye and the shared units
+per run, `make synth` synthesizes one eye and the shared units
 separately on ASAP7 (OpenROAD flow, slang front end, -noabc, the platform's
-RAM macros) and times them at the slow corner. These run outside CI. The
+RAM macros) and times them at the slow corner, and `make pnr` lays out the
+units of syn/pnr at the slow and fast corners and checks the flow's reports.
+These run outside CI. The
 Python scripts run on /usr/bin/python3 with Debian's NumPy and SciPy, which
 .ci/run installs.
