@@ -160,10 +160,13 @@ K-17  Formal proofs incomplete and outside CI      make formal runs nine SymbiYo
                                                    formal therefore fails and is not part of
                                                    the test command. The concurrent forms of
                                                    the output FIFO properties run in make test
-K-18  CI time                                      The test command pinned to 2 cores of a
-                                                   loaded machine took 2,994 s before make
-                                                   coverage joined it, within the 90 minutes
-                                                   of a 2-core machine but above the 30
-                                                   minutes that CI aims at on 8 cores. The
-                                                   8-core time is in the README
+K-18  CI time on 2 cores                           The final test command, with make coverage,
+                                                   took 1,139 s from a clean clone on 8 cores
+                                                   with other runs beside it, within the 30
+                                                   minutes that CI aims at. On 2 cores it was
+                                                   measured only before make coverage joined
+                                                   it (make coverage itself takes about 2 s on
+                                                   the same data files): 2,994 s pinned to 2
+                                                   cores of a loaded machine, within the 90
+                                                   minutes allowed
 ===== ============================================ ===========================================

@@ -371,11 +371,11 @@ refuses header reads, which unit-hdr_cache does in a directed scenario.
 4.1 Line and branch coverage
 ----------------------------
 
-``make coverage`` after a full ``make test`` of 57 tests (56 passed, and
-unit-cache_rate failed as listed in the known issues and still wrote its
-data) read 54 data files. It reported 99.8 % of the line points (1,418 of
-1,421) and 99.7 % of the branch points (1,063 of 1,066) of rtl/ after the
-exclusions of dv/coverage/exclusions.txt.
+``make coverage`` after a full ``make test`` of 57 tests from a clean clone
+(56 passed, and unit-cache_rate failed as listed in the known issues and still
+wrote its data) read 54 data files. It reported 100.0 % of the line points
+(1,420 of 1,420) and 99.7 % of the branch points (1,063 of 1,066) of rtl/
+after the exclusions of dv/coverage/exclusions.txt.
 
 The files below 100 % are listed in the following table.
 
@@ -384,7 +384,7 @@ File                     Line points    Branch points  Missed
 ======================== ============== ============== ==========================================
 rtl/pa_cache_dbg.sv      6 of 6         17 of 18       a debug read not issued in its first clock
 rtl/pa_coord_gen.sv      47 of 47       37 of 38       the setup state held for a clock
-rtl/pa_regs_eye.sv       85 of 88       57 of 58       DITHER value 3 made active
+rtl/pa_regs_eye.sv       87 of 87       57 of 58       DITHER value 3 made active
 ======================== ============== ============== ==========================================
 
 4.2 Cover points
