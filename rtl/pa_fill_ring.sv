@@ -4,7 +4,9 @@
 
 module pa_fill_ring
   import pa_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = FILL_RING_ENTRIES
+) (
     input  logic              clk,
     input  logic              rst_n,
     input  logic              flush,
@@ -16,7 +18,7 @@ module pa_fill_ring
     output logic              evt_tile_err
 );
 
-  localparam int unsigned Entries = FILL_RING_ENTRIES;
+  localparam int unsigned Entries = ENTRIES;
   localparam int unsigned EntryWidth = $clog2(Entries);
   localparam int unsigned CountWidth = $clog2(Entries + 1);
   localparam int unsigned BeatWidth = $clog2(SECTORS_PER_TILE);

@@ -205,7 +205,12 @@ package pa_pkg;
   // ==========================================================================
   // Tile cache
   // ==========================================================================
+  // Formal harnesses shrink the cache through this define
+`ifdef PA_CACHE_SLOTS
+  localparam int unsigned CACHE_SLOTS    = `PA_CACHE_SLOTS;
+`else
   localparam int unsigned CACHE_SLOTS    = 1024;
+`endif
   localparam int unsigned CACHE_HALVES   = 2;
   localparam int unsigned CACHE_WAYS     = 8;
   localparam int unsigned HALF_SLOTS     = CACHE_SLOTS / CACHE_HALVES;

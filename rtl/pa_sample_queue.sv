@@ -5,7 +5,9 @@
 module pa_sample_queue
   import pa_pkg::*;
   import pa_cache_pkg::*;
-(
+#(
+    parameter int unsigned DEPTH = SAMPLE_QUEUE_DEPTH
+) (
     input  logic            clk,
     input  logic            rst_n,
            pa_frame_if.unit frame,
@@ -14,7 +16,7 @@ module pa_sample_queue
     output logic            busy
 );
 
-  localparam int unsigned CountW = $clog2(SAMPLE_QUEUE_DEPTH + 1);
+  localparam int unsigned CountW = $clog2(DEPTH + 1);
 
   logic              discard;
   logic [CountW-1:0] count;
@@ -23,7 +25,7 @@ module pa_sample_queue
   assign discard = frame.flush || frame.abort;
 
   pa_fifo #(
-      .DEPTH(SAMPLE_QUEUE_DEPTH),
+      .DEPTH(DEPTH),
       .WIDTH(QUAD_REC_W)
   ) u_fifo (
       .clk      (clk),

@@ -15,9 +15,11 @@ JOBS=${FORMAL_JOBS:-2}
 # ============================================================================
 # Proofs
 # ============================================================================
-# One entry per line: name, sby file and task. A reach task passes when
-# every cover statement of its harness is reached, which shows that the
+# One entry per line: name, sby file and task. A reach task shows that the
 # assumptions of the proofs beside it leave the behaviour of interest open.
+# It passes when every cover statement of its harness is reached, or, for
+# a reach task in bmc mode, when the bounded search breaks the assertion
+# that the behaviour never happens.
 PROOFS=(
   "out_fifo       dv/formal/pa_out_fifo.sby prove"
   "out_fifo_reach dv/formal/pa_out_fifo.sby reach"
@@ -85,8 +87,13 @@ run_one() {
     124) result=TIMEOUT ;;
     *)   result=ERROR ;;
   esac
-  if [ "$mode" = cover ] && [ "$result" = PASS ]; then
-    result=REACHED
+  if [ "$task" = reach ]; then
+    case $mode:$result in
+      cover:PASS) result=REACHED ;;
+      cover:FAIL) result=UNREACHED ;;
+      bmc:FAIL)   result=REACHED ;;
+      bmc:PASS)   result=UNREACHED ;;
+    esac
   fi
 
   printf 'formal: %-15s %-8s %-6s %-10s %-18s %4d s\n' \

@@ -8,3 +8,6 @@ dv/checkers/pa_cache_binds.sv
 dv/checkers/pa_cover_cache.sv
 dv/checkers/pa_cover_dir_half.sv
 dv/checkers/pa_cover_cache_binds.sv
+dv/checkers/pa_sample_prop_chk.sv
+dv/checkers/pa_tile_dir_prop_chk.sv
+dv/checkers/pa_cache_prop_binds.sv

@@ -3,21 +3,22 @@
 // ============================================================================
 
 bind pa_cache pa_sample_prop_chk u_pa_sample_prop_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .discard   (frame.flush || frame.abort),
-    .pick      (1'b1),
-    .in_valid  (rec_lookup.valid),
-    .in_ready  (rec_lookup.ready),
-    .in_last   (rec_lookup.data.last),
-    .in_tag    ({rec_lookup.data.line, rec_lookup.data.qx}),
-    .issued    (retire.issued),
-    .completed (u_sampler.completed),
-    .done_valid(fill_done.done_valid),
-    .block     (store_rd.block),
-    .out_valid (pix_out.valid),
-    .out_ready (pix_out.ready),
-    .out_tag   ({pix_out.data.line, pix_out.data.qx})
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .discard    (frame.flush || frame.abort),
+    .pick       (1'b1),
+    .in_valid   (rec_lookup.valid),
+    .in_ready   (rec_lookup.ready),
+    .in_last    (rec_lookup.data.last),
+    .in_tag     ({rec_lookup.data.line, rec_lookup.data.qx}),
+    .issued     (retire.issued),
+    .completed  (u_sampler.completed),
+    .done_valid (fill_done.done_valid),
+    .block      (store_rd.block),
+    .store_write(|store_rd.fill_busy),
+    .out_valid  (pix_out.valid),
+    .out_ready  (pix_out.ready),
+    .out_tag    ({pix_out.data.line, pix_out.data.qx})
 );
 
 bind pa_tile_dir_half pa_tile_dir_prop_chk u_pa_tile_dir_prop_chk (

@@ -7,3 +7,5 @@ dv/checkers/pa_cover_fill_path.sv
 dv/checkers/pa_cover_decomp.sv
 dv/checkers/pa_cover_hdr_cache.sv
 dv/checkers/pa_cover_fill_binds.sv
+dv/checkers/pa_fill_prop_chk.sv
+dv/checkers/pa_fill_prop_binds.sv

@@ -5,31 +5,31 @@
 module pa_fill_prop_chk
   import pa_pkg::*;
 #(
-    parameter int unsigned ENTRIES = FILL_RING_ENTRIES,
+    parameter int unsigned ENTRIES    = FILL_RING_ENTRIES,
     parameter int unsigned SLOT_TAG_W = SLOT_W
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          flush,
-    input logic                          arvalid,
-    input logic                          arready,
-    input logic [          AXI_ID_W-1:0] arid,
-    input logic [         AXI_LEN_W-1:0] arlen,
-    input logic                          rvalid,
-    input logic                          rready,
-    input logic [          AXI_ID_W-1:0] rid,
-    input logic                          rlast,
-    input logic                          tile_valid,
-    input logic [          RD_TAG_W-1:0] tile_tag,
-    input logic                          tile_last,
-    input logic                          alloc,
-    input logic [$clog2(ENTRIES)-1:0]    alloc_entry,
-    input logic [        SLOT_TAG_W-1:0] alloc_slot,
-    input logic                          res_valid,
-    input logic [$clog2(ENTRIES)-1:0]    res_entry,
-    input logic                          res_err,
-    input logic                          pop,
-    input logic [        SLOT_TAG_W-1:0] pop_slot
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       flush,
+    input logic                       arvalid,
+    input logic                       arready,
+    input logic [       AXI_ID_W-1:0] arid,
+    input logic [      AXI_LEN_W-1:0] arlen,
+    input logic                       rvalid,
+    input logic                       rready,
+    input logic [       AXI_ID_W-1:0] rid,
+    input logic                       rlast,
+    input logic                       tile_valid,
+    input logic [       RD_TAG_W-1:0] tile_tag,
+    input logic                       tile_last,
+    input logic                       alloc,
+    input logic [$clog2(ENTRIES)-1:0] alloc_entry,
+    input logic [     SLOT_TAG_W-1:0] alloc_slot,
+    input logic                       res_valid,
+    input logic [$clog2(ENTRIES)-1:0] res_entry,
+    input logic                       res_err,
+    input logic                       pop,
+    input logic [     SLOT_TAG_W-1:0] pop_slot
 );
 
   localparam int unsigned EntryW = $clog2(ENTRIES);
@@ -52,8 +52,8 @@ module pa_fill_prop_chk
   // has sent that beat. A returned read reaches the ring within two clocks.
   logic   [ENTRIES-1:0] open;
   logic   [ENTRIES-1:0] returned;
-  beat_t                read_len   [ENTRIES];
-  beat_t                beats_in   [ENTRIES];
+  beat_t                read_len      [ENTRIES];
+  beat_t                beats_in      [ENTRIES];
   logic   [ENTRIES-1:0] waited;
   logic   [ENTRIES-1:0] late;
   logic                 tile_ar;
@@ -117,7 +117,7 @@ module pa_fill_prop_chk
   entry_t                        order       [ENTRIES];
   entry_t                        alloc_count;
   entry_t                        pop_count;
-  logic         [    EntryW:0]   held;
+  logic         [      EntryW:0] held;
   entry_t                        pop_entry;
 
   function automatic entry_t next(input entry_t value);

@@ -37,12 +37,12 @@ module pa_out_fifo_prop_chk
   // clocks late.
   localparam int unsigned FarDelay = 3;
 
-  logic [GEN_W-1:0]                  core_gen;
-  logic [GEN_W-1:0]                  disp_gen;
-  logic [FarDelay-1:0][GEN_W-1:0]    core_gen_far;
-  logic [FarDelay-1:0][GEN_W-1:0]    disp_gen_far;
-  logic                              core_in_reset;
-  logic                              disp_in_reset;
+  logic [   GEN_W-1:0]            core_gen;
+  logic [   GEN_W-1:0]            disp_gen;
+  logic [FarDelay-1:0][GEN_W-1:0] core_gen_far;
+  logic [FarDelay-1:0][GEN_W-1:0] disp_gen_far;
+  logic                           core_in_reset;
+  logic                           disp_in_reset;
 
   always_ff @(posedge clk_core) begin
     core_in_reset <= !rst_core_n;

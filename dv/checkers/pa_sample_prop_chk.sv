@@ -10,28 +10,31 @@ module pa_sample_prop_chk
     parameter int unsigned TICKETS     = FILL_RING_ENTRIES,
     parameter int unsigned FILL_BOUND  = 64,
     parameter int unsigned READY_GAP   = 4,
-    parameter int unsigned TAG_W       = OUT_Y_W + OUT_QX_W
+    parameter int unsigned QUAD_ID_W   = OUT_Y_W + OUT_QX_W
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                discard,
-    input logic                pick,
-    input logic                in_valid,
-    input logic                in_ready,
-    input logic                in_last,
-    input logic    [TAG_W-1:0] in_tag,
-    input ticket_t             issued,
-    input ticket_t             completed,
-    input logic                done_valid,
-    input logic                block,
-    input logic                out_valid,
-    input logic                out_ready,
-    input logic    [TAG_W-1:0] out_tag
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    discard,
+    input logic                    pick,
+    input logic                    in_valid,
+    input logic                    in_ready,
+    input logic                    in_last,
+    input logic    [QUAD_ID_W-1:0] in_tag,
+    input ticket_t                 issued,
+    input ticket_t                 completed,
+    input logic                    done_valid,
+    input logic                    block,
+    input logic                    store_write,
+    input logic                    out_valid,
+    input logic                    out_ready,
+    input logic    [QUAD_ID_W-1:0] out_tag
 );
 
   // A quad is served once its last record has entered the queue. It waits
   // for the fills already in flight, then for every quad ahead of it in the
   // queue, the sampler and its output buffer, one compositor grant each.
+  // Clocks in which a fill writes the store are not counted, because each
+  // of them can hold the sampler for one clock.
   localparam int unsigned OutSlots = 8;
   localparam int unsigned Latency = 8;
   localparam int unsigned BOUND = TICKETS * FILL_BOUND +
@@ -48,14 +51,17 @@ module pa_sample_prop_chk
   // The bound holds while the oldest fill in flight completes within
   // FILL_BOUND clocks, the compositor is ready at least once in every
   // READY_GAP clocks and no debug read takes the store.
-  logic [$clog2(FILL_BOUND+2)-1:0] fill_age;
-  logic [ $clog2(READY_GAP+1)-1:0] ready_gap;
-  logic                            env_ok;
+  typedef logic [$clog2(FILL_BOUND+2)-1:0] fill_age_t;
+  typedef logic [$clog2(READY_GAP+1)-1:0] ready_gap_t;
+
+  fill_age_t  fill_age;
+  ready_gap_t ready_gap;
+  logic       env_ok;
 
   always_ff @(posedge clk) begin
     if (!rst_n || discard || done_valid || issued == completed) begin
       fill_age <= '0;
-    end else if (fill_age <= FILL_BOUND) begin
+    end else if (fill_age <= fill_age_t'(FILL_BOUND)) begin
       fill_age <= fill_age + 1'b1;
     end
   end
@@ -63,12 +69,13 @@ module pa_sample_prop_chk
   always_ff @(posedge clk) begin
     if (!rst_n || out_ready) begin
       ready_gap <= '0;
-    end else if (ready_gap != READY_GAP) begin
+    end else if (ready_gap != ready_gap_t'(READY_GAP)) begin
       ready_gap <= ready_gap + 1'b1;
     end
   end
 
-  assign env_ok = fill_age <= FILL_BOUND && ready_gap < READY_GAP && !block;
+  assign env_ok = fill_age <= fill_age_t'(FILL_BOUND) && ready_gap < ready_gap_t'(READY_GAP) &&
+      !block;
 
   // ==========================================================================
   // Watched quad
@@ -76,15 +83,15 @@ module pa_sample_prop_chk
   // One quad at a time is watched, picked freely among those that enter.
   // Quads are counted in and out, so the watched quad must leave as the
   // quad of its own index.
-  count_t            quads_in;
-  count_t            quads_out;
-  logic              watching;
-  count_t            watch_index;
-  logic  [TAG_W-1:0] watch_tag;
-  age_t              watch_age;
-  logic              quad_in;
-  logic              quad_out;
-  logic              watch_out;
+  count_t                 quads_in;
+  count_t                 quads_out;
+  logic                   watching;
+  count_t                 watch_index;
+  logic   [QUAD_ID_W-1:0] watch_tag;
+  age_t                   watch_age;
+  logic                   quad_in;
+  logic                   quad_out;
+  logic                   watch_out;
 
   assign quad_in   = in_valid && in_ready && in_last;
   assign quad_out  = out_valid && out_ready;
@@ -108,7 +115,7 @@ module pa_sample_prop_chk
       watch_index <= quads_in;
       watch_tag   <= in_tag;
       watch_age   <= '0;
-    end else if (watching && watch_age <= BOUND) begin
+    end else if (watching && !store_write && watch_age <= age_t'(BOUND)) begin
       watch_age <= watch_age + 1'b1;
     end
   end
@@ -119,7 +126,7 @@ module pa_sample_prop_chk
 `ifdef FORMAL
   always_comb begin
     if (rst_n && !discard && env_ok) begin
-      a_quad_served : assert (!watching || watch_age < BOUND);
+      a_quad_served : assert (!watching || watch_age < age_t'(BOUND));
       a_quad_in_order : assert (!watch_out || out_tag == watch_tag);
     end
   end

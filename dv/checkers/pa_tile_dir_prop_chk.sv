@@ -32,8 +32,14 @@ module pa_tile_dir_prop_chk
 `else
   a_victim_free :
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> victim_free)
-  else $error("pa_tile_dir: victim in state %0d, held %0b, pin %0h of %0h", victim_state,
-              victim_held, victim_pin, retired);
+  else
+    $error(
+        "pa_tile_dir: victim in state %0d, held %0b, pin %0h of %0h",
+        victim_state,
+        victim_held,
+        victim_pin,
+        retired
+    );
 `endif
 
 endmodule

@@ -7,22 +7,22 @@ module pa_fill_fv
 #(
     parameter int unsigned ENTRIES = 3
 ) (
-    input logic                       clk,
-    input logic                       fill_valid,
-    input logic [                1:0] fill_slot,
-    input logic                       lk_ready,
-    input logic                       res_valid,
-    input logic [$clog2(ENTRIES)-1:0] res_entry,
-    input logic                       res_err,
-    input logic                       tile_valid,
-    input logic [$clog2(ENTRIES)-1:0] tile_entry,
+    input logic                              clk,
+    input logic                              fill_valid,
+    input logic [                       1:0] fill_slot,
+    input logic                              lk_ready,
+    input logic                              res_valid,
+    input logic [       $clog2(ENTRIES)-1:0] res_entry,
+    input logic                              res_err,
+    input logic                              tile_valid,
+    input logic [       $clog2(ENTRIES)-1:0] tile_entry,
     input logic [$clog2(MAX_TILE_BEATS)-1:0] tile_len,
-    input logic                       hdr_valid,
-    input logic                       head_pop,
-    input logic                       arready,
-    input logic                       rvalid,
-    input logic [       AXI_ID_W-1:0] rid,
-    input logic [                1:0] rresp
+    input logic                              hdr_valid,
+    input logic                              head_pop,
+    input logic                              arready,
+    input logic                              rvalid,
+    input logic [              AXI_ID_W-1:0] rid,
+    input logic [                       1:0] rresp
 );
 
   localparam int unsigned EntryW = $clog2(ENTRIES);
@@ -96,10 +96,10 @@ module pa_fill_fv
   end
 
   assign axi.arready = arready;
-  assign axi.rvalid  = rvalid && rst_n;
-  assign axi.rid     = rid;
-  assign axi.rdata   = '0;
-  assign axi.rresp   = rresp;
+  assign axi.rvalid = rvalid && rst_n;
+  assign axi.rid = rid;
+  assign axi.rdata = '0;
+  assign axi.rresp = rresp;
   assign axi.rlast   = (r_pick & sub_open) != '0 &&
                        sub_left[(r_pick[ENTRIES]) ? ENTRIES : int'(entry_t'(rid))] == '0;
 
@@ -108,7 +108,7 @@ module pa_fill_fv
   // ==========================================================================
   // Fill requests carry consecutive tickets. No abort or flush is applied.
   pa_fill_req_if fill_req ();
-  pa_frame_if    frame ();
+  pa_frame_if frame ();
 
   logic [TICKET_W-1:0] ticket;
 
@@ -132,11 +132,11 @@ module pa_fill_fv
   // by one tile read of its entry, the reads in any order, of any length.
   // The header client keeps one read in flight on its own ID.
   pa_hdr_if hdr ();
-  pa_rd_if  tile_rd ();
-  pa_rd_if  hdr_rd ();
-  pa_rd_if  mesh_rd ();
-  pa_rd_if  layer_rd ();
-  pa_rd_if  debug_rd ();
+  pa_rd_if tile_rd ();
+  pa_rd_if hdr_rd ();
+  pa_rd_if mesh_rd ();
+  pa_rd_if layer_rd ();
+  pa_rd_if debug_rd ();
 
   logic [ENTRIES-1:0] looked_up;
   logic [ENTRIES-1:0] need_tile;

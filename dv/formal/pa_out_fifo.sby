@@ -18,6 +18,8 @@ reach: smtbmc yices
 [script]
 read_slang --no-synthesis-define -D FORMAL --top pa_out_fifo_fv -f rtl/pa_lib.f rtl/pa_pkg.sv rtl/pa_out_if.sv rtl/pa_frame_if.sv rtl/pa_disp_if.sv rtl/pa_stream_if.sv rtl/pa_out_fifo.sv dv/checkers/pa_out_fifo_prop_chk.sv dv/checkers/pa_ctrl_prop_binds.sv dv/formal/pa_out_fifo_fv.sv
 prep -top pa_out_fifo_fv
+# Both clocks are gated from one formal clock. The RAMs become flops first,
+# so that formalff can turn every gate into a clock enable.
 memory_map
 opt_clean
 formalff -declockgate

@@ -139,7 +139,7 @@ module pa_out_fifo_fv
   // Producer
   // ==========================================================================
   // Quads, their frame numbers and the abort are free.
-  pa_out_if   in ();
+  pa_out_if in ();
   pa_frame_if frame ();
 
   assign in.valid          = in_valid;

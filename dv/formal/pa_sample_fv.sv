@@ -11,19 +11,19 @@ module pa_sample_fv
     parameter int unsigned FILL_BOUND  = 3,
     parameter int unsigned READY_GAP   = 2
 ) (
-    input logic             clk,
-    input logic             pick,
-    input logic             rec_valid,
-    input logic             rec_last,
-    input logic             rec_wait,
-    input logic             rec_older,
-    input logic             rec_parity,
-    input logic [      3:0] rec_need,
-    input logic             fill_issue,
-    input logic             fill_write,
-    input logic             fill_half,
-    input logic             fill_done,
-    input logic             pix_ready
+    input logic       clk,
+    input logic       pick,
+    input logic       rec_valid,
+    input logic       rec_last,
+    input logic       rec_wait,
+    input logic       rec_older,
+    input logic       rec_parity,
+    input logic [3:0] rec_need,
+    input logic       fill_issue,
+    input logic       fill_write,
+    input logic       fill_half,
+    input logic       fill_done,
+    input logic       pix_ready
 );
 
   // ==========================================================================
@@ -47,16 +47,16 @@ module pa_sample_fv
   // writes the store once, on one half, and completes at least one clock
   // later and within FILL_BOUND clocks of becoming the oldest.
   pa_fill_done_if fill ();
-  pa_retire_if    retire ();
+  pa_retire_if retire ();
 
-  ticket_t                         issued;
-  ticket_t                         completed;
-  logic                            written;
-  logic [$clog2(FILL_BOUND+1)-1:0] oldest_age;
-  logic                            pending;
-  logic                            issue;
-  logic                            write;
-  logic                            done;
+  ticket_t                            issued;
+  ticket_t                            completed;
+  logic                               written;
+  logic    [$clog2(FILL_BOUND+1)-1:0] oldest_age;
+  logic                               pending;
+  logic                               issue;
+  logic                               write;
+  logic                               done;
 
   assign pending = issued != completed;
   assign issue   = fill_issue && ticket_t'(issued - completed) < ticket_t'(TICKETS);
@@ -102,7 +102,8 @@ module pa_sample_fv
   // ==========================================================================
   // A record that waits names the newest ticket or the one before it, both
   // issued before the record. Only the first channel reads the store, at
-  // row phase 0, which still reaches every bank pair of both halves. The
+  // row phase 0, which still reaches both halves, the unit in which a fill
+  // write holds the sampler. The
   // quad that the checker starts to watch is marked in its column, and
   // every other quad is not, which is enough to catch a quad lost,
   // repeated or passed.
@@ -110,19 +111,19 @@ module pa_sample_fv
 
   assign mark = pick && rec_last && !u_prop.watching;
 
-  pa_rec_if   rec_in ();
-  pa_rec_if   rec_queued ();
+  pa_rec_if rec_in ();
+  pa_rec_if rec_queued ();
   pa_frame_if frame ();
 
   always_comb begin
-    rec_in.valid                 = rec_valid;
-    rec_in.data                  = '0;
-    rec_in.data.qx               = OUT_QX_W'(mark);
-    rec_in.data.last             = rec_last;
-    rec_in.data.wait_ticket      = rec_wait;
-    rec_in.data.ticket           = issued - ticket_t'(1) - ticket_t'(rec_older);
+    rec_in.valid                  = rec_valid;
+    rec_in.data                   = '0;
+    rec_in.data.qx                = OUT_QX_W'(mark);
+    rec_in.data.last              = rec_last;
+    rec_in.data.wait_ticket       = rec_wait;
+    rec_in.data.ticket            = issued - ticket_t'(1) - ticket_t'(rec_older);
     rec_in.data.win[0].col_parity = rec_parity;
-    rec_in.data.win[0].need      = rec_need;
+    rec_in.data.win[0].need       = rec_need;
   end
 
   assign frame.flush = 1'b0;
@@ -202,23 +203,24 @@ module pa_sample_fv
       .TICKETS    (TICKETS),
       .FILL_BOUND (FILL_BOUND),
       .READY_GAP  (READY_GAP),
-      .TAG_W      (1)
+      .QUAD_ID_W  (1)
   ) u_prop (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .discard   (1'b0),
-      .pick      (pick),
-      .in_valid  (rec_in.valid),
-      .in_ready  (rec_in.ready),
-      .in_last   (rec_in.data.last),
-      .in_tag    (rec_in.data.qx[0]),
-      .issued    (retire.issued),
-      .completed (u_sampler.completed),
-      .done_valid(fill.done_valid),
-      .block     (store.block),
-      .out_valid (pix_out.valid),
-      .out_ready (pix_out.ready),
-      .out_tag   (pix_out.data.qx[0])
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .discard    (1'b0),
+      .pick       (pick),
+      .in_valid   (rec_in.valid),
+      .in_ready   (rec_in.ready),
+      .in_last    (rec_in.data.last),
+      .in_tag     (rec_in.data.qx[0]),
+      .issued     (retire.issued),
+      .completed  (u_sampler.completed),
+      .done_valid (fill.done_valid),
+      .block      (store.block),
+      .store_write(|store.fill_busy),
+      .out_valid  (pix_out.valid),
+      .out_ready  (pix_out.ready),
+      .out_tag    (pix_out.data.qx[0])
   );
 
   // ==========================================================================

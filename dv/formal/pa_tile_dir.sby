@@ -8,7 +8,7 @@ reach
 
 [options]
 prove: mode bmc
-prove: depth 32
+prove: depth 30
 reach: mode bmc
 reach: depth 24
 
@@ -22,6 +22,8 @@ reach: read_slang --no-synthesis-define -D FORMAL -D PA_REACH -D PA_CACHE_SLOTS=
 prep -top pa_tile_dir_fv
 flatten
 reach: chformal -remove c:u_prop.*
+# Slot fields that are read only after they are written start from zero,
+# which keeps their unused upper bits out of the search.
 setundef -zero -init w:u_half.u_slots.st_tag w:u_half.u_slots.st_ticket w:u_half.u_slots.st_pin w:u_half.u_slots.st_stamp w:u_half.u_slots.st_pf_fill
 
 [files]

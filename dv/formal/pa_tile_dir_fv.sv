@@ -9,34 +9,38 @@ module pa_tile_dir_fv
     parameter int unsigned FILL_DEPTH = 4,
     parameter int unsigned SEQ_MAX    = 7
 ) (
-    input logic                              clk,
-    input logic                              flush,
-    input logic                              abort,
-    input logic                              run,
-    input logic                              req_valid,
-    input logic       [               3:0]   req_col,
-    input logic       [               1:0]   req_row,
-    input rtt_id_t                           req_id,
-    input logic                              seq_step,
-    input logic                              retire_step,
-    input logic                              writeback_valid,
-    input half_addr_t                        writeback_addr,
-    input logic       [               2:0]   writeback_seq,
-    input logic                              pref_valid,
-    input logic       [               3:0]   pref_col,
-    input logic       [               1:0]   pref_row,
-    input logic       [               1:0]   epoch,
-    input logic       [               1:0]   pf_stamp,
-    input logic       [               1:0]   recent_floor,
-    input logic                              pref_room,
-    input logic                              fill_room,
+    input logic                                  clk,
+    input logic                                  flush,
+    input logic                                  abort,
+    input logic                                  run,
+    input logic                                  req_valid,
+    input logic       [                     3:0] req_col,
+    input logic       [                     1:0] req_row,
+    input rtt_id_t                               req_id,
+    input logic                                  seq_step,
+    input logic                                  retire_step,
+    input logic                                  writeback_valid,
+    input half_addr_t                            writeback_addr,
+    input logic       [                     2:0] writeback_seq,
+    input logic                                  pref_valid,
+    input logic       [                     3:0] pref_col,
+    input logic       [                     1:0] pref_row,
+    input logic       [                     1:0] epoch,
+    input logic       [                     1:0] pf_stamp,
+    input logic       [                     1:0] recent_floor,
+    input logic                                  pref_room,
+    input logic                                  fill_room,
     input logic       [$clog2(FILL_DEPTH+1)-1:0] fill_count,
-    input logic                              done_valid,
-    input half_addr_t                        done_addr,
-    input logic                              done_err
+    input logic                                  done_valid,
+    input half_addr_t                            done_addr,
+    input logic                                  done_err
 );
 
   localparam int unsigned Half = 0;
+
+  if (CACHE_SETS != 2) begin : g_bad_size
+    $error("pa_tile_dir_fv expects 2 sets a half, from PA_CACHE_SLOTS=32");
+  end
 
   // ==========================================================================
   // Reset
@@ -81,7 +85,7 @@ module pa_tile_dir_fv
   // Tiles are taken from 16 columns of this half and 4 rows, 16 tiles to a
   // set. The table writes back only a slot that it holds, with the number
   // of a quad already looked up. A fill completes only a pending slot.
-  pa_frame_if     frame ();
+  pa_frame_if frame ();
   pa_fill_done_if fill_done ();
 
   logic [TILE_X_W-1:0] req_tx;
@@ -89,14 +93,14 @@ module pa_tile_dir_fv
   logic [TILE_X_W-1:0] pref_tx;
   logic [TILE_Y_W-1:0] pref_ty;
 
-  assign req_tx  = {TILE_X_W'(req_col), HALF_W'(Half)};
-  assign req_ty  = TILE_Y_W'(req_row);
+  assign req_tx = {TILE_X_W'(req_col), HALF_W'(Half)};
+  assign req_ty = TILE_Y_W'(req_row);
   assign pref_tx = {TILE_X_W'(pref_col), HALF_W'(Half)};
   assign pref_ty = TILE_Y_W'(pref_row);
 
   assign frame.flush = flush;
   assign frame.abort = abort;
-  assign frame.run   = run;
+  assign frame.run = run;
   assign frame.frame = '0;
 
   always_comb begin
@@ -122,30 +126,30 @@ module pa_tile_dir_fv
   // ==========================================================================
   // Unit
   // ==========================================================================
-  logic       req_ready;
-  logic       rsp_valid;
-  rtt_id_t    rsp_id;
-  half_addr_t rsp_addr;
-  ticket_t    rsp_ticket;
-  logic       rsp_pending;
-  logic       stalled;
-  logic       pref_ready;
-  logic       drop_valid;
-  logic [TILE_X_W-1:0] drop_tx;
-  logic [TILE_Y_W-1:0] drop_ty;
-  seq_t       drop_seq;
-  logic       dbg_push;
-  logic       dbg_rsp;
-  logic [AXI_DATA_W-1:0] dbg_data;
-  logic       pref_up;
-  logic       pref_down;
-  logic       alloc;
-  fill_req_t  alloc_fill;
-  logic       event_lookup;
-  logic       event_miss;
-  logic       event_prefetch_fill;
-  logic       event_pf_late;
-  logic       busy;
+  logic                        req_ready;
+  logic                        rsp_valid;
+  rtt_id_t                     rsp_id;
+  half_addr_t                  rsp_addr;
+  ticket_t                     rsp_ticket;
+  logic                        rsp_pending;
+  logic                        stalled;
+  logic                        pref_ready;
+  logic                        drop_valid;
+  logic       [  TILE_X_W-1:0] drop_tx;
+  logic       [  TILE_Y_W-1:0] drop_ty;
+  seq_t                        drop_seq;
+  logic                        dbg_push;
+  logic                        dbg_rsp;
+  logic       [AXI_DATA_W-1:0] dbg_data;
+  logic                        pref_up;
+  logic                        pref_down;
+  logic                        alloc;
+  fill_req_t                   alloc_fill;
+  logic                        event_lookup;
+  logic                        event_miss;
+  logic                        event_prefetch_fill;
+  logic                        event_pf_late;
+  logic                        busy;
 
   pa_tile_dir_half #(
       .HALF      (Half),
