@@ -148,20 +148,25 @@ K-16  Amplification at the lens limit              make release, release_lens_li
                                                    -10, scale 1.3, 5.75 pixels) read 1.147,
                                                    1.150 and 1.149 times its footprint, at the
                                                    target of 1.15
-K-17  Formal proofs incomplete and outside CI      make formal runs nine SymbiYosys tasks. The
-                                                   output FIFO proof passes unbounded (abc
-                                                   pdr, 39 s) and its cover task reaches every
-                                                   cover point at depth 40. The AXI engine
-                                                   with fill ring and the sample queue with
-                                                   sampler stop in elaboration, because their
-                                                   harnesses need size parameters that the RTL
-                                                   does not have yet, and the directory proof
-                                                   at full size timed out after 420 s. make
-                                                   formal therefore fails and is not part of
-                                                   the test command. The concurrent forms of
-                                                   the output FIFO properties run in make test
+K-17  Formal proofs bounded or at reduced sizes    make formal proves the output FIFO (4
+                                                   entries) and the fill path (ring of 3, tile
+                                                   IDs 0 to 2) unbounded. The sample path
+                                                   (queue of 2, tickets 2) is proved for order
+                                                   to depth 20 and for its bound of 36 clocks
+                                                   to depth 48, and the directory (one half, 2
+                                                   sets of 8 ways, because the read stage's
+                                                   pin tree fixes 8 ways) to depth 30, where
+                                                   the first replacement of a valid tile falls
+                                                   at clock 21. abc pdr did not finish on
+                                                   these two within 10 minutes. The output
+                                                   FIFO proof leaves out an entry four frames
+                                                   old whose 2-bit frame number has come
+                                                   round. A read engine that ignores its own
+                                                   busy-ID table is not caught, because the
+                                                   ring and header cache never reuse a tag
+                                                   early
 K-18  CI time on 2 cores                           The final test command, with make coverage,
-                                                   took 1,139 s from a clean clone on 8 cores
+                                                   took 1,059 s from a clean clone on 8 cores
                                                    with other runs beside it, within the 30
                                                    minutes that CI aims at. On 2 cores it was
                                                    measured only before make coverage joined

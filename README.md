@@ -128,7 +128,10 @@ The results are listed in the following table.
 | Reference model against SciPy map_coordinates (order 1) | 100.0 % identical on 24 random 64 x 64 homographies | within 1 LSB | model-selftest |
 | Cache protocol models (pipeline model with 2 queued quads) | no error, 649,118 and 3,724,963 states | no error | make model |
 | Line and branch points of rtl/ over make test, and the cover points of the test plan | 100.0 % of lines (1,420 of 1,420), 99.7 % of branches (1,063 of 1,066), 86 of 86 cover points hit | 90 %, 90 %, every point | make coverage |
-| Output FIFO never delivers an entry of another frame after it resynchronizes | proved unbounded (abc pdr) | proof | make formal (the other proofs do not pass yet) |
+| Output FIFO never delivers an entry of another frame after it resynchronizes (4 entries, both resets at any time) | proved unbounded (abc pdr) | proof | make formal |
+| Every issued tile read returns exactly once, tickets complete once and in order (ring of 3, tile IDs 0 to 2, any AXI order across IDs) | proved unbounded (abc pdr) | proof | make formal |
+| Every queued sample served in order within 36 clocks (queue of 2, fills within 3 clocks, compositor ready every 2nd clock) | order proved to depth 20, bound to depth 48 (bounded) | proof | make formal |
+| Directory never chooses a pinned, held or pending way as victim (one half, 2 sets of 8 ways) | proved to depth 30 (bounded) | proof | make formal |
 | Live tiles per 8-way set over roll -10 to +10, scale 0.8 to 1.3, identity mesh | 10 | 8 ways | make occupancy (fails) |
 | Full size, three frames, both eyes, all raw, steady head motion, roll 0, +10 and -10 with scale 0.8 (eye 0) and 1.3 (eye 1), PREFETCH.LEAD 4 | no underflow in any frame; amplification per frame 1.004 / 1.005 at roll 0, 1.011 to 1.013 / 1.007 at +10, 1.046 to 1.051 / 1.007 at -10 (eye 0 / eye 1); smallest lead 2.13 lines (6,543 pixels) | no underflow, at most 1.15 | make release (release_roll0, release_roll_plus10, release_roll_minus10) |
 | Full-width band of 512 lines at roll -10 and +10, scale 0.8, two frames, tree before the prefetch retry | no underflow; amplification 1.069 (eye 0), 1.015 (eye 1) | at most 1.15 | make release (release_band) |
@@ -162,6 +165,7 @@ The test command, which CI runs from .ci/run, is
 
 ```
 make elab &
+make formal &
 make lint test coverage mutants
 ```
 
@@ -181,14 +185,15 @@ reasons in dv/coverage/exclusions.txt. `make mutants` applies each of the 36
 rows of dv/mutants.tsv to a copy of the tree and runs its catching test, and
 it takes a test's pass in make test as the baseline when no source is newer.
 In the runs below 34 were killed, and m010 and m028 are waived as equivalent
-with the reason in their rows. `make formal` is not yet part of the test
-command (see the known issues).
+with the reason in their rows. `make formal` runs the SymbiYosys proofs at
+reduced sizes beside them, and each property also runs as a concurrent
+assertion in a bound checker in make test.
 
 The CI times are listed in the following table.
 
 | Run | Time | Tree |
 |---|---|---|
-| .ci/run from a clean clone on 8 cores, with a layout and the formal runs beside it | 1,139 s (make test 878 s wall and 4,471 CPU seconds, 56 passed and 1 known failing; make coverage passed; make mutants 246 s) | the tree of this README's tests |
+| .ci/run from a clean clone on 8 cores, all six checks | 1,059 s (make test 787 s wall and 4,386 CPU seconds, 56 passed and 1 known failing; make coverage and make formal passed; make mutants 258 s) | the tree of this README's tests |
 | .ci/run of lint, test, mutants and elab, pinned to 2 cores of a loaded machine | 2,994 s (make test 2,453 s wall and 3,814 CPU seconds, 56 passed and 1 known failing; make mutants 520 s) | the tree before make coverage joined the test command, with the same tests and models |
 
 `make model` runs the Murphi models of the tile cache protocol,
