@@ -42,14 +42,27 @@ set input_min_fraction  0.02
 set output_max_fraction 0.30
 set output_min_fraction 0.01
 
+# The flops outside a unit that launch its inputs sit behind a clock tree
+# like the unit's own, whose insertion delay is about 200 ps on the unit
+# layouts. Inputs are timed from the ideal edge, so their minimum delay
+# carries 150 ps of that latency. Without it, hold repair adds several
+# buffers to every RAM input bit that a port drives, because the RAM clock
+# pin sits at the end of the unit's tree. The value stays below the measured
+# tree so that a launching flop early in its tree is still covered. Outputs
+# need no such term, because the unit's own tree delays them by as much as
+# the capturing flop's tree delays its clock.
+set port_clock_latency 150
+
 set_input_delay  -clock clk_core -max [expr {$core_period * $input_max_fraction}]  $core_inputs
-set_input_delay  -clock clk_core -min [expr {$core_period * $input_min_fraction}]  $core_inputs
+set_input_delay  -clock clk_core -min [expr {$core_period * $input_min_fraction + $port_clock_latency}] \
+  $core_inputs
 set_output_delay -clock clk_core -max [expr {$core_period * $output_max_fraction}] $core_outputs
 set_output_delay -clock clk_core -min [expr {-$core_period * $output_min_fraction}] $core_outputs
 
 if {[llength $disp_inputs] > 0} {
   set_input_delay -clock clk_disp -max [expr {$disp_period * $input_max_fraction}] $disp_inputs
-  set_input_delay -clock clk_disp -min [expr {$disp_period * $input_min_fraction}] $disp_inputs
+  set_input_delay -clock clk_disp -min \
+    [expr {$disp_period * $input_min_fraction + $port_clock_latency}] $disp_inputs
 }
 if {[llength $disp_outputs] > 0} {
   set_output_delay -clock clk_disp -max [expr {$disp_period * $output_max_fraction}] $disp_outputs

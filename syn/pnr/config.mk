@@ -33,11 +33,6 @@ export PLACE_DENSITY    = 0.60
 # Timing repair and routing
 # ============================================================================
 # Repair aims past zero, because the post-route parasitics differ from the
-# global-route estimate that the last repair sees. The hold margin is
-# smaller, because each picosecond of it costs buffers on every RAM input bit
-# that a port drives.
+# global-route estimate that the last repair sees.
 export SETUP_SLACK_MARGIN = 30
 export HOLD_SLACK_MARGIN  = 10
-
-export PRE_CTS_TCL          = $(PA_ROOT)/syn/pnr/pa_hold_repair.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(PA_ROOT)/syn/pnr/pa_hold_repair.tcl
