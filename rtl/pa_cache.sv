@@ -11,7 +11,8 @@ module pa_cache
     input  eye_cfg_t                             cfg,
            pa_quad_if.dst                        quad_in,
            pa_pref_if.dir                        pref,
-           pa_retire_if                          retire,
+           pa_retire_if.dir                      retire,
+           pa_retire_if.sampler                  retire_sampler,
            pa_fill_req_if.src                    fill_req,
            pa_fill_done_if.cache                 fill_done,
            pa_pix_if.src                         pix_out,
@@ -103,7 +104,7 @@ module pa_cache
       .rec_in         (rec_sampler),
       .fill           (fill_done),
       .store          (store_rd),
-      .retire         (retire),
+      .retire         (retire_sampler),
       .pix_out        (pix_out),
       .cnt_ticket_wait(cnt_ticket_wait),
       .busy           (sampler_busy)

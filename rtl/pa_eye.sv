@@ -179,6 +179,7 @@ module pa_eye
       .quad_in          (quad),
       .pref             (pref),
       .retire           (retire),
+      .retire_sampler   (retire),
       .fill_req         (fill_req),
       .fill_done        (fill_done),
       .pix_out          (pix),

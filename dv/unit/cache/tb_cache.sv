@@ -42,6 +42,7 @@ module tb_cache;
       .quad_in          (quad),
       .pref             (pref),
       .retire           (retire),
+      .retire_sampler   (retire),
       .fill_req         (fill_req),
       .fill_done        (fill_done),
       .pix_out          (pix),
@@ -885,6 +886,7 @@ module tb_cache;
     drop_fills           = 1'b0;
     echo_tx              = -1;
     echo_pct             = 0;
+    wb_active            = 1'b0;
     frame.flush          = 1'b0;
     frame.abort          = 1'b0;
     frame.run            = 1'b0;
