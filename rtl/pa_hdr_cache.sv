@@ -42,7 +42,7 @@ module pa_hdr_cache
   localparam int unsigned BeatWidth = $clog2(SECTORS_PER_TILE);
   localparam int unsigned TileDepth = 4;
   localparam int unsigned TileCountW = $clog2(TileDepth + 1);
-  localparam int unsigned DbgStatusBit = LineWidth;
+  localparam int unsigned DbgStatusBit = DBG_HDR_LINE_W;
 
   typedef enum logic [1:0] {
     LINE_INVALID = 2'd0,
@@ -428,7 +428,7 @@ module pa_hdr_cache
           wait_vec[hit_mshr][lk_head.entry] <= 1'b1;
         end
         if (do_miss) begin
-          wait_vec[mshr_new] <= use_lk ? (Entries'(1) << lk_head.entry) : '0;
+          wait_vec[mshr_new] <= use_lk ? ({{(Entries - 1) {1'b0}}, 1'b1} << lk_head.entry) : '0;
         end
       end
 

@@ -21,7 +21,7 @@ module pa_layer_fetch
   // Rows are held and judged for errors in units (pieces) of up to 256
   // quads. A unit is passed on only once its last read has returned, so a
   // FIFO holds one whole unit and the first half of the next.
-  localparam int unsigned FifoDepth = 384;
+  localparam int unsigned FifoDepth = LAYER_FIFO_QUADS;
   localparam int unsigned PtrW = $clog2(FifoDepth);
   localparam int unsigned UsedW = PtrW + 1;
   localparam logic [PtrW-1:0] LastPtr = PtrW'(FifoDepth - 1);

@@ -36,7 +36,11 @@ package pa_pkg;
   localparam int unsigned RD_TAG_W = AXI_ID_W;
 
   localparam int unsigned TILE_ID_BASE  = 0;
+`ifdef PA_REDUCED
+  localparam int unsigned TILE_IDS      = 32;
+`else
   localparam int unsigned TILE_IDS      = 48;
+`endif
   localparam int unsigned HDR_ID_BASE   = 48;
   localparam int unsigned HDR_IDS       = 8;
   localparam int unsigned MESH_ID_BASE  = 56;
@@ -99,6 +103,14 @@ package pa_pkg;
   localparam int unsigned LEAD_W   = 13;
   localparam int unsigned SLICE_LINES = 32;
   localparam int unsigned SLICE_W  = 8;
+
+  // Largest DISP_HACT the line buffers hold, and the probe index of a line
+`ifdef PA_REDUCED
+  localparam int unsigned LINE_QUADS_MAX = 128;
+`else
+  localparam int unsigned LINE_QUADS_MAX = 1024;
+`endif
+  localparam int unsigned PROBE_W        = $clog2(LINE_QUADS_MAX / 2);
 
   typedef struct packed {
     logic [OUT_QX_W-1:0] hact;
@@ -205,9 +217,12 @@ package pa_pkg;
   // ==========================================================================
   // Tile cache
   // ==========================================================================
-  // Formal harnesses shrink the cache through this define
+  // Formal harnesses shrink the cache through PA_CACHE_SLOTS, which takes
+  // precedence over the reduced build.
 `ifdef PA_CACHE_SLOTS
   localparam int unsigned CACHE_SLOTS    = `PA_CACHE_SLOTS;
+`elsif PA_REDUCED
+  localparam int unsigned CACHE_SLOTS    = 128;
 `else
   localparam int unsigned CACHE_SLOTS    = 1024;
 `endif
@@ -219,8 +234,16 @@ package pa_pkg;
   localparam int unsigned TICKET_W       = 16;
   localparam int unsigned QUAD_SEQ_W     = 22;
   localparam int unsigned SAMPLE_QUEUE_DEPTH = 512;
-  localparam int unsigned FILL_RING_ENTRIES  = 48;
+  localparam int unsigned FILL_RING_ENTRIES  = TILE_IDS;
+`ifdef PA_REDUCED
+  localparam int unsigned HDR_CACHE_SECTORS  = 32;
+`else
   localparam int unsigned HDR_CACHE_SECTORS  = 128;
+`endif
+
+  // Slot and header-line fields of a debug address, as in the register map
+  localparam int unsigned DBG_SLOT_FIELD_W   = 10;
+  localparam int unsigned DBG_HDR_LINE_W     = 7;
 
   // ==========================================================================
   // Scan-ahead prefetch
@@ -232,8 +255,13 @@ package pa_pkg;
   localparam int unsigned PF_LEAD_W       = 4;
   localparam int unsigned PF_LEAD_DEFAULT = 4;
   localparam int unsigned PF_MIN_LEAD_PIX = 2048;
+`ifdef PA_REDUCED
+  localparam int unsigned PF_CAP          = 48;
+  localparam int unsigned PF_CAP_START    = 96;
+`else
   localparam int unsigned PF_CAP          = 384;
   localparam int unsigned PF_CAP_START    = 768;
+`endif
 
   // ==========================================================================
   // Dither and layers
@@ -248,6 +276,14 @@ package pa_pkg;
   localparam int unsigned NUM_LAYERS     = 3;
   localparam int unsigned LAYER_PIX_BITS = 64;
   localparam int unsigned LAYER_STRIDE_W = 16;
+
+  // Layer FIFO: one whole row piece and half of the next. Reduced rows are
+  // at most 128 quads, so a piece is never longer.
+`ifdef PA_REDUCED
+  localparam int unsigned LAYER_FIFO_QUADS = 192;
+`else
+  localparam int unsigned LAYER_FIFO_QUADS = 384;
+`endif
 
   typedef struct packed {
     logic                      en;

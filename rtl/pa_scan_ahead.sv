@@ -32,8 +32,7 @@ module pa_scan_ahead
 );
   // verilator lint_on UNUSEDSIGNAL
 
-  localparam int unsigned ProbeW = 9;
-  localparam int unsigned ProbeCountW = ProbeW + 1;
+  localparam int unsigned ProbeCountW = PROBE_W + 1;
   localparam int unsigned PosXW = OUT_X_W + 1;
   localparam int unsigned LineW = OUT_Y_W + 1;
   localparam int unsigned FifoDepth = 32;
@@ -57,12 +56,12 @@ module pa_scan_ahead
   logic [  SRC_DIM_W-1:0] src_h;
   logic                   border_mode;
   logic [ProbeCountW-1:0] probes;
-  logic [     ProbeW-1:0] last_k;
+  logic [    PROBE_W-1:0] last_k;
   logic [      PosXW-1:0] line_pixels;
   logic                   live;
 
   assign probes      = ProbeCountW'(({1'b0, disp.hact} + 1'b1) >> 1);
-  assign last_k      = ProbeW'(probes - 1'b1);
+  assign last_k      = PROBE_W'(probes - 1'b1);
   assign line_pixels = {1'b0, disp.hact, 2'b00};
   assign live        = frame.run && !frame.abort;
 
@@ -141,7 +140,7 @@ module pa_scan_ahead
   // Walk position
   // ==========================================================================
   logic [OUT_Y_W-1:0] walk_y;
-  logic [ ProbeW-1:0] walk_k;
+  logic [PROBE_W-1:0] walk_k;
   logic [  PosXW-1:0] walk_x;
   logic [  LineW-1:0] lead_line;
   logic               lead_ok;
@@ -173,7 +172,7 @@ module pa_scan_ahead
   logic               skip;
   logic               jump;
   logic [OUT_Y_W-1:0] jump_y;
-  logic [ ProbeW-1:0] jump_k;
+  logic [PROBE_W-1:0] jump_k;
   logic [  PosXW-1:0] skip_k_full;
 
   assign restart     = walking && live && pose_commit && ((LineW + 1)'(walk_y) >= restart_line);
@@ -190,7 +189,7 @@ module pa_scan_ahead
       jump_k = '0;
     end else begin
       jump_y = demand_line;
-      jump_k = ProbeW'(skip_k_full);
+      jump_k = PROBE_W'(skip_k_full);
     end
   end
 
@@ -248,7 +247,7 @@ module pa_scan_ahead
   logic                  issue_probe;
   logic                  run_pending;
   logic [   OUT_Y_W-1:0] run_y;
-  logic [    ProbeW-1:0] run_k;
+  logic [   PROBE_W-1:0] run_k;
   logic                  prev_ok;
   logic                  box_done;
   logic                  line_end;
@@ -378,11 +377,9 @@ module pa_scan_ahead
   logic [TILE_Y_W-1:0] box_pty0;
   logic [TILE_Y_W-1:0] box_pty1;
   logic [ OUT_Y_W-1:0] box_y;
-  logic [  ProbeW-1:0] box_k;
+  logic [ PROBE_W-1:0] box_k;
 
-  pa_scan_box #(
-      .PROBE_W(ProbeW)
-  ) u_box (
+  pa_scan_box u_box (
       .clk           (clk),
       .rst_n         (rst_n),
       .clear         (frame.flush || frame.abort),
@@ -421,7 +418,7 @@ module pa_scan_ahead
   // ==========================================================================
   // Probe FIFO
   // ==========================================================================
-  localparam int unsigned RecordW = 1 + 4 * TILE_X_W + 4 * TILE_Y_W + OUT_Y_W + ProbeW;
+  localparam int unsigned RecordW = 1 + 4 * TILE_X_W + 4 * TILE_Y_W + OUT_Y_W + PROBE_W;
 
   logic [RecordW-1:0] fifo_in;
   logic [RecordW-1:0] fifo_out;
@@ -474,15 +471,13 @@ module pa_scan_ahead
   logic [TILE_Y_W-1:0] in_pty0;
   logic [TILE_Y_W-1:0] in_pty1;
   logic [ OUT_Y_W-1:0] in_y;
-  logic [  ProbeW-1:0] in_k;
+  logic [ PROBE_W-1:0] in_k;
 
   assign {
     in_prev_valid, in_tx0, in_tx1, in_ty0, in_ty1, in_ptx0, in_ptx1, in_pty0, in_pty1, in_y, in_k
   } = fifo_out;
 
-  pa_scan_issue #(
-      .PROBE_W(ProbeW)
-  ) u_issue (
+  pa_scan_issue u_issue (
       .clk              (clk),
       .rst_n            (rst_n),
       .clear            (frame.flush || frame.abort),

@@ -4,9 +4,7 @@
 
 module pa_scan_box
   import pa_pkg::*;
-#(
-    parameter int unsigned PROBE_W = 9
-) (
+(
     input  logic                        clk,
     input  logic                        rst_n,
     input  logic                        clear,

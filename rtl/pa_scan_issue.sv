@@ -4,9 +4,7 @@
 
 module pa_scan_issue
   import pa_pkg::*;
-#(
-    parameter int unsigned PROBE_W = 9
-) (
+(
     input  logic                           clk,
     input  logic                           rst_n,
     input  logic                           clear,
@@ -102,7 +100,8 @@ module pa_scan_issue
   // Demand has reached a probe once D is at or beyond its first pixel
   function automatic logic reached(probe_t probe, logic [OUT_Y_W-1:0] line, logic [OUT_X_W-1:0] x);
     logic [OUT_X_W-1:0] start;
-    start = {probe.k, {ProbeShift{1'b0}}};
+    start = '0;
+    start[ProbeShift+:PROBE_W] = probe.k;
     return (probe.y < line) || ((probe.y == line) && (start <= x));
   endfunction
 

@@ -16,8 +16,9 @@ module pa_tile_store
   // ==========================================================================
   // Debug request
   // ==========================================================================
-  // Debug address: 1:0 row pair, 11:2 slot, 13:12 plane
-  localparam int unsigned DbgPlaneLsb = RP_W + SLOT_W;
+  // Debug address: 1:0 row pair, 11:2 slot, 13:12 plane. The slot field
+  // keeps its width when the cache is smaller, and its upper bits are ignored.
+  localparam int unsigned DbgPlaneLsb = RP_W + DBG_SLOT_FIELD_W;
 
   logic                    dbg_pending;
   logic [        RP_W-1:0] dbg_pair;
@@ -48,6 +49,13 @@ module pa_tile_store
       dbg_slot  <= dbg.req_addr[RP_W+:SLOT_W];
       dbg_plane <= dbg.req_addr[DbgPlaneLsb+:2];
     end
+  end
+
+  if (SLOT_W < DBG_SLOT_FIELD_W) begin : g_slot_unused
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_slot;
+    assign unused_slot = ^dbg.req_addr[RP_W+SLOT_W+:DBG_SLOT_FIELD_W-SLOT_W];
+    // verilator lint_on UNUSEDSIGNAL
   end
 
   // The fill write keeps the bank, the debug read waits for a free clock

@@ -5,7 +5,7 @@
 module pa_scan_ahead_chk
   import pa_pkg::*;
 #(
-    parameter int unsigned PROBE_W     = 9,
+    parameter int unsigned PROBE_W     = pa_pkg::PROBE_W,
     parameter int unsigned COUNT_W     = 11,
     parameter int unsigned RETRY_DEPTH = 4,
     parameter int unsigned SENT_DEPTH  = 8,
