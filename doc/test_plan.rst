@@ -147,7 +147,9 @@ Constant, base-plus-residual (bpr) and raw tiles give nine pairs. The pair of
 an incompressible (raw) tile followed by   a constant tile is the corner case of
 the requirements. The header points take   a failed header sector read while
 fills wait on the sector, which covers the header SLVERR with fills for the
-same tile pending.
+same tile pending. The two read engine points are named cover properties of
+the engine's checker. One is a request held because its ID still has a read
+outstanding, and the other is all 48 tile IDs outstanding at once.
 
 The points of the tile format and the fill path are listed in the following
 table.
@@ -169,6 +171,8 @@ pa_cover_hdr_cache.c_hdr_err_fill_waiting  header read error with a fill waiting
                                            the sector                                 top-err_header
 pa_cover_hdr_cache.c_hdr_err_fills_merged  header read error with two or more fills   unit-hdr_cache,
                                            merged onto the sector                     top-err_header
+pa_axi_rd_chk.c_busy_id_wait               request held on an outstanding ID          unit-axi_fill
+pa_axi_rd_chk.c_all_tile_ids               every tile ID outstanding at once          unit-axi_fill
 ========================================== ========================================== ==========================
 
 3.2 AXI error responses
@@ -204,6 +208,10 @@ an allocation is any lookup for the tile that the write stage allocated in
 the previous clock. A replay is a demand miss without an eligible way or
 fill-queue room, and a hold keeps a request in the read stage for one clock
 while the write stage allocates in its set (specification, section 17.2). A
+forward point is a table write-back to the set of a prefetch or demand lookup
+in the clock in which that set is selected, which the registered set must
+take. It is on the same way when the read stage then hits or chooses as
+victim the way written back, and on another way otherwise. A
 prefetch drop is a prefetch lookup that the directory reports as dropped,
 and its retry is an accepted offer of a reported tile (section 14.8). The
 border points take a quad whose bilinear footprint reaches outside the source
@@ -221,6 +229,14 @@ pa_cover_dir_half.c_merge_allocation     merge onto the allocation of the previo
                                          clock
 pa_cover_dir_half.c_dir_replay           directory replay                           unit-cache, top-pose_sweep
 pa_cover_dir_half.c_dir_hold             directory hold in the read stage           unit-cache
+pa_cover_dir_half.c_forward_pf_same      write-back forwarded to a prefetch, on     unit-cache
+                                         the way it settles on
+pa_cover_dir_half.c_forward_pf_other     write-back forwarded to a prefetch, on     unit-cache
+                                         another way
+pa_cover_dir_half.c_forward_demand_same  write-back forwarded to a demand lookup,   unit-cache
+                                         on the way it settles on
+pa_cover_dir_half.c_forward_demand_other write-back forwarded to a demand lookup,   unit-cache
+                                         on another way
 pa_scan_ahead_chk.c_drop                 prefetch dropped by the directory          unit-scan_ahead_drops
 pa_scan_ahead_chk.c_retry                dropped prefetch offered again and         unit-scan_ahead_drops
                                          accepted
@@ -276,6 +292,8 @@ A stall is counted while an eye has reads outstanding and no R beat arrives.
 50 us are 16,000 core clocks at 320 MHz. The reset points take a reset of one
 domain while the other is out of reset and an eye is in a frame, and an APB
 access phase in the first core clock after a reset of one domain alone ends.
+The come-round point is a cover property of the output FIFO's property
+checker, which names every entry by its frame epoch.
 
 The points of stalls and resets are listed in the following table.
 
@@ -285,6 +303,8 @@ Cover point                              Case                                   
 pa_cover_top.c_stall_50us                no R beat for 50 us with reads outstanding top-stall_underflow
 pa_cover_out_fifo.c_out_fifo_underflow   output FIFO underflow                      unit-out_fifo,
                                                                                     top-stall_underflow
+pa_out_fifo_prop_chk.c_number_come_round output FIFO entry read when its frame      unit-out_fifo
+                                         number has come round
 pa_cover_top.c_core_reset_mid_frame      core reset alone in a frame                top-reset_core
 pa_cover_top.c_disp_reset_mid_frame      display reset alone in a frame             top-reset_disp
 pa_cover_top.c_core_reset_first_access   access in the first clock after a core     top-reset_core

@@ -25,6 +25,7 @@ PROOFS=(
   "out_fifo_reach dv/formal/pa_out_fifo.sby reach"
   "fill           dv/formal/pa_fill.sby     prove"
   "fill_reach     dv/formal/pa_fill.sby     reach"
+  "fill_busy      dv/formal/pa_fill.sby     busy"
   "sample_order   dv/formal/pa_sample.sby   order"
   "sample_bound   dv/formal/pa_sample.sby   bound"
   "sample_reach   dv/formal/pa_sample.sby   reach"

@@ -26,39 +26,114 @@ module pa_axi_rd_chk
 );
 
   localparam int unsigned IdCount = 2 ** AXI_ID_W;
-  localparam int unsigned PageBytes = 2 ** AXI_4KB_SHIFT;
-  localparam int unsigned QueueDepth = 16;
-  localparam int unsigned QueueW = $clog2(QueueDepth);
+  localparam int unsigned LayerReads = 16;
+  localparam int unsigned LayerCountW = $clog2(LayerReads + 1);
 
   function automatic logic shared_id(input logic [AXI_ID_W-1:0] id);
     return (id >= AXI_ID_W'(LAYER_ID_BASE)) && (id < AXI_ID_W'(LAYER_ID_BASE + LAYER_IDS));
   endfunction
 
   // ==========================================================================
-  // Outstanding reads seen at the port
+  // Reads outstanding at the port
+  // ==========================================================================
+  // A read is outstanding from its address handshake to its last beat. A
+  // layer ID counts its reads, and every other ID holds a flag, so that the
+  // formal form carries one bit for each of them.
+  logic [    IdCount-1:0] id_open;
+  logic [LayerCountW-1:0] layer_reads [LAYER_IDS];
+  logic [    IdCount-1:0] outstanding;
+  logic                   ar_fire;
+  logic                   r_fire;
+
+  assign ar_fire = arvalid && arready;
+  assign r_fire  = rvalid && rready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      id_open <= '0;
+      for (int t = 0; t < LAYER_IDS; t++) begin
+        layer_reads[t] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < IdCount; i++) begin
+        if (r_fire && rlast && rid == AXI_ID_W'(i)) begin
+          id_open[i] <= 1'b0;
+        end
+        if (ar_fire && arid == AXI_ID_W'(i) && !shared_id(arid)) begin
+          id_open[i] <= 1'b1;
+        end
+      end
+      for (int t = 0; t < LAYER_IDS; t++) begin
+        logic add;
+        logic done;
+        add  = ar_fire && arid == AXI_ID_W'(LAYER_ID_BASE + t);
+        done = r_fire && rlast && rid == AXI_ID_W'(LAYER_ID_BASE + t) && layer_reads[t] != '0;
+        layer_reads[t] <= layer_reads[t] + LayerCountW'(add) - LayerCountW'(done);
+      end
+    end
+  end
+
+  always_comb begin
+    outstanding = id_open;
+    for (int t = 0; t < LAYER_IDS; t++) begin
+      outstanding[LAYER_ID_BASE+t] = layer_reads[t] != '0;
+    end
+  end
+
+  // ==========================================================================
+  // ID reuse
+  // ==========================================================================
+  // Checked on arvalid rather than on the handshake, because the engine books
+  // an ID when it grants the request, before the address reaches the port.
+  logic                   ok_id_idle;
+  logic                   ok_layer_room;
+  logic [LayerCountW-1:0] ar_layer_reads;
+
+  always_comb begin
+    ar_layer_reads = '0;
+    for (int t = 0; t < LAYER_IDS; t++) begin
+      if (arid == AXI_ID_W'(LAYER_ID_BASE + t)) begin
+        ar_layer_reads = layer_reads[t];
+      end
+    end
+  end
+
+  assign ok_id_idle    = !arvalid || shared_id(arid) || !id_open[arid];
+  assign ok_layer_room = !arvalid || !shared_id(arid) || ar_layer_reads < LayerCountW'(LayerReads);
+
+`ifdef FORMAL
+  // The layer limit is checked in simulation only. Its proof has to relate
+  // the engine's counters to the port's, which abc pdr does not close in
+  // the time given to a proof.
+  always_comb begin
+    if (rst_n) begin
+      a_id_not_reused : assert (ok_id_idle);
+    end
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_formal;
+  assign unused_formal = ^{araddr, arlen, arsize, arburst, req_valid, req_ready, req_tag, rsp_valid,
+                           busy, outstanding, ok_layer_room};
+  // verilator lint_on UNUSEDSIGNAL
+`else
+  localparam int unsigned PageBytes = 2 ** AXI_4KB_SHIFT;
+  localparam int unsigned QueueW = $clog2(LayerReads);
+
+  // ==========================================================================
+  // Read lengths
   // ==========================================================================
   // Each ID keeps the lengths of its reads in issue order. The beats of an ID
   // must match the oldest of them, beat count and rlast alike.
-  logic [AXI_LEN_W-1:0] queue_len   [IdCount] [QueueDepth];
-  logic [   QueueW-1:0] queue_head  [IdCount];
-  logic [     QueueW:0] queue_count [IdCount];
-  logic [AXI_LEN_W-1:0] beats_seen  [IdCount];
-  logic [  IdCount-1:0] outstanding;
+  logic [AXI_LEN_W-1:0] queue_len  [IdCount] [LayerReads];
+  logic [   QueueW-1:0] queue_head [IdCount];
+  logic [     QueueW:0] queue_count[IdCount];
+  logic [AXI_LEN_W-1:0] beats_seen [IdCount];
   logic [AXI_LEN_W-1:0] oldest_len;
-  logic                 ar_fire;
-  logic                 r_fire;
   logic [         12:0] page_end;
 
-  assign ar_fire    = arvalid && arready;
-  assign r_fire     = rvalid && rready;
   assign page_end   = 13'(araddr[AXI_4KB_SHIFT-1:0]) + 13'((32'(arlen) + 1) * AXI_BEAT_BYTES);
   assign oldest_len = queue_len[rid][queue_head[rid]];
-
-  always_comb begin
-    for (int i = 0; i < IdCount; i++) begin
-      outstanding[i] = queue_count[i] != '0;
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -71,12 +146,12 @@ module pa_axi_rd_chk
       for (int i = 0; i < IdCount; i++) begin
         logic push;
         logic pop;
-        push = ar_fire && arid == AXI_ID_W'(i) && 32'(queue_count[i]) < QueueDepth;
-        pop  = r_fire && rid == AXI_ID_W'(i) && outstanding[i] && rlast;
+        push = ar_fire && arid == AXI_ID_W'(i) && 32'(queue_count[i]) < LayerReads;
+        pop  = r_fire && rid == AXI_ID_W'(i) && queue_count[i] != '0 && rlast;
         if (push) begin
           queue_len[i][queue_head[i]+QueueW'(queue_count[i])] <= arlen;
         end
-        if (r_fire && rid == AXI_ID_W'(i) && outstanding[i]) begin
+        if (r_fire && rid == AXI_ID_W'(i) && queue_count[i] != '0) begin
           beats_seen[i] <= rlast ? '0 : beats_seen[i] + 1'b1;
         end
         if (pop) begin
@@ -106,16 +181,12 @@ module pa_axi_rd_chk
   else $error("pa_axi_rd: bad AR size, burst or alignment");
 
   a_id_not_reused :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_fire && !shared_id(
-      arid
-  ) |-> !outstanding[arid])
-  else $error("pa_axi_rd: ID %0d reused while outstanding", arid);
+  assert property (@(posedge clk) disable iff (!rst_n) ok_id_idle)
+  else $error("pa_axi_rd: ID %0d presented while a read on it is outstanding", arid);
 
   a_layer_depth :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_fire && shared_id(
-      arid
-  ) |-> 32'(queue_count[arid]) < QueueDepth)
-  else $error("pa_axi_rd: layer ID %0d issued with %0d reads in flight", arid, queue_count[arid]);
+  assert property (@(posedge clk) disable iff (!rst_n) ok_layer_room)
+  else $error("pa_axi_rd: layer ID %0d presented with %0d reads in flight", arid, ar_layer_reads);
 
   a_id_unused :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -152,7 +223,7 @@ module pa_axi_rd_chk
 
   a_r_oldest :
   assert property (@(posedge clk) disable iff (!rst_n)
-      r_fire && outstanding[rid] |-> rlast == (beats_seen[rid] == oldest_len))
+      r_fire && queue_count[rid] != '0 |-> rlast == (beats_seen[rid] == oldest_len))
   else
     $error(
         "pa_axi_rd: ID %0d rlast at beat %0d of the oldest read of %0d",
@@ -204,5 +275,31 @@ module pa_axi_rd_chk
   a_idle_not_busy :
   assert property (@(posedge clk) disable iff (!rst_n) outstanding != '0 |-> busy)
   else $error("pa_axi_rd: busy low with reads outstanding");
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  logic [NUM_CLIENTS-1:0] id_wait;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLIENTS; c++) begin
+      logic [AXI_ID_W-1:0] id;
+      case (rd_client_e'(c))
+        CLIENT_MESH:  id = AXI_ID_W'(MESH_ID_BASE) + req_tag[c];
+        CLIENT_HDR:   id = AXI_ID_W'(HDR_ID_BASE) + req_tag[c];
+        CLIENT_TILE:  id = AXI_ID_W'(TILE_ID_BASE) + req_tag[c];
+        CLIENT_LAYER: id = AXI_ID_W'(LAYER_ID_BASE) + req_tag[c];
+        default:      id = AXI_ID_W'(DEBUG_ID_BASE) + req_tag[c];
+      endcase
+      id_wait[c] = req_valid[c] && !req_ready[c] && !shared_id(id) && id_open[id];
+    end
+  end
+
+  c_busy_id_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) id_wait != '0);
+
+  c_all_tile_ids :
+  cover property (@(posedge clk) disable iff (!rst_n) &outstanding[TILE_ID_BASE+:TILE_IDS]);
+`endif
 
 endmodule

@@ -29,5 +29,13 @@ bind pa_tile_dir_half pa_tile_dir_prop_chk u_pa_tile_dir_prop_chk (
     .victim_state    (u_slots.st_state[w_set][victim]),
     .victim_held     (u_slots.st_held[w_set][victim]),
     .victim_pin_valid(u_slots.st_pin_valid[w_set][victim]),
-    .victim_pin      (u_slots.st_pin[w_set][victim])
+    .victim_pin      (u_slots.st_pin[w_set][victim]),
+    .read_valid      (r_valid),
+    .read_set        (r_set),
+    .read_req_set    (r_req.set),
+    .read_ways       (r_way),
+    .slot_state      (u_slots.st_state),
+    .slot_held       (u_slots.st_held),
+    .slot_pin_valid  (u_slots.st_pin_valid),
+    .slot_pin        (u_slots.st_pin)
 );

@@ -5,8 +5,9 @@
 module pa_out_fifo_prop_chk
   import pa_pkg::*;
 #(
-    parameter int unsigned DEPTH = 512,
-    parameter int unsigned GEN_W = 2
+    parameter int unsigned DEPTH   = 512,
+    parameter int unsigned GEN_W   = 2,
+    parameter int unsigned EPOCH_W = FRAME_NUM_W + 1
 ) (
     input logic                     clk_core,
     input logic                     rst_core_n,
@@ -21,12 +22,18 @@ module pa_out_fifo_prop_chk
     input logic                     take_head
 );
 
-  // An entry is named by the frame number it was written with and by the
-  // number of resets of each domain before it, counted modulo 2^GEN_W.
+  localparam int unsigned WrapW = EPOCH_W - FRAME_NUM_W;
+
+  typedef logic [EPOCH_W-1:0] epoch_t;
+
+  // An entry is named by the frame it was written in and by the number of
+  // resets of each domain before it, counted modulo 2^GEN_W. The frame is
+  // an epoch, the 2-bit frame number extended by a count of its wraps, so
+  // an entry four frames old is told apart from one of the current frame.
   typedef struct packed {
-    logic [GEN_W-1:0]       core_gen;
-    logic [GEN_W-1:0]       disp_gen;
-    logic [FRAME_NUM_W-1:0] frame;
+    logic [GEN_W-1:0] core_gen;
+    logic [GEN_W-1:0] disp_gen;
+    epoch_t           epoch;
   } entry_id_t;
 
   // ==========================================================================
@@ -61,6 +68,34 @@ module pa_out_fifo_prop_chk
   end
 
   // ==========================================================================
+  // Frame epoch
+  // ==========================================================================
+  // The display's frame number steps by one at every frame start, so a step
+  // from all ones to zero is a wrap. A display reset also lands on all ones,
+  // and the generations keep the frames on either side of it apart.
+  logic   [FRAME_NUM_W-1:0] frame_prev;
+  logic   [      WrapW-1:0] wraps;
+  logic                     wrap_now;
+  epoch_t                   live_epoch;
+
+  assign wrap_now   = frame_prev == '1 && frame_num == '0;
+  assign live_epoch = {wraps + WrapW'(wrap_now), frame_num};
+
+  always_ff @(posedge clk_disp) begin
+    frame_prev <= frame_num;
+    wraps      <= wraps + WrapW'(wrap_now);
+  end
+
+  // A written number names the latest frame that carried it. The producer
+  // is never four frames behind the display, so only an entry that ages in
+  // the FIFO can alias.
+  logic   [FRAME_NUM_W-1:0] write_age;
+  epoch_t                   write_epoch;
+
+  assign write_age   = frame_num - wframe;
+  assign write_epoch = live_epoch - epoch_t'(write_age);
+
+  // ==========================================================================
   // Shadow of the entry names
   // ==========================================================================
   // The shadow is written and read with the addresses and enables of the
@@ -71,7 +106,11 @@ module pa_out_fifo_prop_chk
 
   always_ff @(posedge clk_core) begin
     if (push) begin
-      shadow[waddr] <= '{core_gen: core_gen, disp_gen: disp_gen_far[FarDelay-1], frame: wframe};
+      shadow[waddr] <= '{
+          core_gen: core_gen,
+          disp_gen: disp_gen_far[FarDelay-1],
+          epoch: write_epoch
+      };
     end
   end
 
@@ -81,24 +120,58 @@ module pa_out_fifo_prop_chk
     end
   end
 
-  assign live_id = '{core_gen: core_gen_far[FarDelay-1], disp_gen: disp_gen, frame: frame_num};
+  assign live_id = '{core_gen: core_gen_far[FarDelay-1], disp_gen: disp_gen, epoch: live_epoch};
 
   // ==========================================================================
   // Property
   // ==========================================================================
-  // Every entry shown was written in the current frame and after the last
-  // reset of either domain, once that reset has reached the display side.
+  // Every entry shown was written in the current frame, not one whose number
+  // has come round, and after the last reset of either domain, once that
+  // reset has reached the display side. The proof lets frames be as short
+  // as one clock, which brings numbers round inside the crossing, so its
+  // form compares the 2-bit number. The formal harness checks the epoch
+  // itself where it bounds the frame length.
 `ifdef FORMAL
+  logic shown_current;
+
+  assign shown_current = head_id.core_gen == live_id.core_gen &&
+                         head_id.disp_gen == live_id.disp_gen &&
+                         head_id.epoch[FRAME_NUM_W-1:0] == frame_num;
+
   always_comb begin
     if (rst_core_n && rst_disp_n && take_head) begin
-      a_head_of_current_frame : assert (head_id == live_id);
+      a_head_of_current_frame : assert (shown_current);
     end
   end
 `else
   a_head_of_current_frame :
   assert property (@(posedge clk_disp) disable iff (!rst_core_n || !rst_disp_n)
       take_head |-> head_id == live_id)
-  else $error("pa_out_fifo: entry %p shown as %p", head_id, live_id);
+  else
+    $error(
+        "pa_out_fifo: entry of epoch %0d (resets %0d, %0d) shown in epoch %0d (resets %0d, %0d)",
+        head_id.epoch,
+        head_id.core_gen,
+        head_id.disp_gen,
+        live_id.epoch,
+        live_id.core_gen,
+        live_id.disp_gen
+    );
+
+  // An entry of the same resets reaches the read stage with the current
+  // number but an older epoch
+  entry_id_t read_id;
+  logic      read_come_round;
+
+  assign read_id = shadow[raddr];
+  assign read_come_round = read_id.core_gen == live_id.core_gen &&
+                           read_id.disp_gen == live_id.disp_gen &&
+                           read_id.epoch != live_epoch &&
+                           read_id.epoch[FRAME_NUM_W-1:0] == frame_num;
+
+  c_number_come_round :
+  cover property (@(posedge clk_disp) disable iff (!rst_core_n || !rst_disp_n)
+      ram_read && read_come_round);
 `endif
 
 endmodule

@@ -7,30 +7,35 @@ module pa_out_fifo_fv
 #(
     parameter int unsigned DEPTH     = 4,
     parameter int unsigned RESET_LEN = 4,
-    parameter bit          RESETS    = 1'b1
+    parameter bit          RESETS    = 1'b1,
+    parameter int unsigned FRAME_MIN = 1,
+    parameter bit          WRAP      = 1'b0,
+    parameter int unsigned EPOCH_W   = FRAME_NUM_W + 1
 ) (
-    input logic                   gclk,
-    input logic                   core_tick,
-    input logic                   disp_tick,
-    input logic                   core_reset_req,
-    input logic                   disp_reset_req,
-    input logic                   in_valid,
+    input logic gclk,
+    input logic core_tick,
+    input logic disp_tick,
+    input logic core_reset_req,
+    input logic disp_reset_req,
+    input logic in_valid,
     input logic [FRAME_NUM_W-1:0] in_frame,
-    input logic                   in_sof,
-    input logic                   abort_req,
-    input logic                   eye_en,
-    input logic                   cfg_load,
-    input rgb_t                   fallback_color,
-    input logic                   disp_go,
-    input logic                   disp_start_req,
-    input logic                   disp_active_req
+    input logic in_sof,
+    input logic abort_req,
+    input logic eye_en,
+    input logic cfg_load,
+    input rgb_t fallback_color,
+    input logic disp_go,
+    input logic disp_start_req,
+    input logic disp_active_req
 );
+
+  typedef logic [EPOCH_W-1:0] epoch_t;
 
   // ==========================================================================
   // Clocks
   // ==========================================================================
   // Both clocks are gated from one formal clock, and the flow turns the gates
-  // into enables. The two clocks tick in any pattern.
+  // into enables.
   logic core_gate;
   logic disp_gate;
   logic clk_core;
@@ -45,6 +50,24 @@ module pa_out_fifo_fv
 
   assign clk_core = gclk & core_gate;
   assign clk_disp = gclk & disp_gate;
+
+  // With WRAP, the core clock is the faster one, so a core clock falls
+  // between any two display clocks.
+  logic disp_alone = 1'b0;
+
+  always_ff @(posedge gclk) begin
+    if (core_tick) begin
+      disp_alone <= 1'b0;
+    end else if (disp_tick) begin
+      disp_alone <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (WRAP) begin
+      assume (!(disp_tick && !core_tick && disp_alone));
+    end
+  end
 
   // ==========================================================================
   // Resets
@@ -99,54 +122,84 @@ module pa_out_fifo_fv
   // ==========================================================================
   // Display timing
   // ==========================================================================
-  // The timing starts with a frame start, and the number steps at every
-  // frame start. The first active clock of a frame carries sof.
+  // The timing may stop at any clock, and it restarts with a frame start.
+  // Every frame, one cut short by a stop included, lasts at least FRAME_MIN
+  // display clocks from its start to the next. The frame number is the low
+  // part of an epoch that never goes back, so a display reset moves it on
+  // to the next wrap boundary rather than to an older frame.
+  localparam int unsigned GapW = $clog2(FRAME_MIN + 1);
+
+  typedef logic [GapW-1:0] gap_t;
+
   pa_disp_if disp ();
 
-  logic sof_due;
-  logic start_now;
-  logic active_now;
+  epoch_t epoch;
+  gap_t   since_start = gap_t'(FRAME_MIN);
+  logic   start_ok;
+  logic   go_now;
+  logic   sof_due;
+  logic   start_now;
+  logic   active_now;
 
-  assign start_now  = disp_go && (!disp.running || disp_start_req);
-  assign active_now = disp_go && disp.running && !start_now && disp_active_req;
+  assign start_ok   = since_start == gap_t'(FRAME_MIN);
+  assign go_now     = disp_go && (disp.running || start_ok);
+  assign start_now  = go_now && (!disp.running || (disp_start_req && start_ok));
+  assign active_now = go_now && !start_now && disp_active_req;
 
   always_ff @(posedge clk_disp) begin
     if (!rst_disp_n) begin
       disp.running     <= 1'b0;
       disp.frame_start <= 1'b0;
-      disp.frame_num   <= '1;
       disp.active      <= 1'b0;
       disp.sof         <= 1'b0;
+      epoch            <= epoch | epoch_t'({FRAME_NUM_W{1'b1}});
       sof_due          <= 1'b0;
     end else begin
-      disp.running     <= disp_go;
+      disp.running     <= go_now;
       disp.frame_start <= start_now;
       disp.active      <= active_now;
       disp.sof         <= active_now && sof_due;
       if (start_now) begin
-        disp.frame_num <= disp.frame_num + 1'b1;
-        sof_due        <= 1'b1;
+        epoch   <= epoch + 1'b1;
+        sof_due <= 1'b1;
       end else if (active_now) begin
         sof_due <= 1'b0;
       end
     end
   end
 
-  assign disp.sol = 1'b0;
-  assign disp.eol = 1'b0;
+  always_ff @(posedge clk_disp) begin
+    if (start_now && rst_disp_n) begin
+      since_start <= gap_t'(1);
+    end else if (!start_ok) begin
+      since_start <= since_start + 1'b1;
+    end
+  end
+
+  assign disp.frame_num = epoch[FRAME_NUM_W-1:0];
+  assign disp.sol       = 1'b0;
+  assign disp.eol       = 1'b0;
 
   // ==========================================================================
   // Producer
   // ==========================================================================
-  // Quads, their frame numbers and the abort are free.
+  // A quad names the latest frame that carried its number, and its epoch
+  // rides in the pixel bits, so the harness names a shown quad exactly,
+  // whatever path it took. With WRAP, a quad belongs to the current frame
+  // or, late, to the one before it, as the frame controller writes them.
   pa_out_if in ();
   pa_frame_if frame ();
 
+  logic   [FRAME_NUM_W-1:0] in_age;
+  epoch_t                   in_epoch;
+
+  assign in_age            = disp.frame_num - in_frame;
+  assign in_epoch          = epoch - epoch_t'(in_age);
   assign in.valid          = in_valid;
   assign in.data.frame     = in_frame;
   assign in.data.sof       = in_sof;
   assign in.data.eol       = 1'b0;
-  assign in.data.pix       = '0;
+  assign in.data.pix       = (QUAD_PIX * PIX_W)'(in_epoch);
   assign frame.flush       = 1'b0;
   assign frame.run         = 1'b0;
   assign frame.abort       = abort_req;
@@ -184,33 +237,65 @@ module pa_out_fifo_fv
   );
 
   // ==========================================================================
+  // Shown epoch
+  // ==========================================================================
+  // With WRAP, a shown quad carries the epoch of the current frame, so no
+  // quad whose 2-bit number has come round is shown.
+  epoch_t head_epoch;
+
+  assign head_epoch = epoch_t'(u_out_fifo.head.pix);
+
+  always_comb begin
+    if (WRAP) begin
+      assume (!in_valid || in_age <= 2'd1);
+      if (rst_core_n && rst_disp_n && u_out_fifo.take_head) begin
+        a_shown_of_current_epoch : assert (head_epoch == epoch);
+      end
+    end
+  end
+
+  // ==========================================================================
   // Reach
   // ==========================================================================
   // A quad is shown after the display side has given up a failed frame and
-  // come back at the next frame start, and after a reset of each domain.
+  // come back at the next frame start, after a reset of each domain, after
+  // the timing has stopped and restarted and after the eye has been off for
+  // a frame.
   logic resynced = 1'b0;
   logic core_reset_seen = 1'b0;
   logic disp_reset_seen = 1'b0;
   logic core_was_running = 1'b0;
   logic disp_was_running = 1'b0;
+  logic timing_was_running = 1'b0;
+  logic restarted = 1'b0;
+  logic eye_was_off = 1'b0;
 
   always_ff @(posedge clk_disp) begin
     if (u_out_fifo.failed) begin
       resynced <= disp.frame_start;
+    end
+    if (disp.frame_start && !u_out_fifo.idle && !u_out_fifo.eye_en_disp) begin
+      eye_was_off <= 1'b1;
+    end
+    if (timing_was_running && rst_disp_n && !disp.running) begin
+      restarted <= 1'b1;
     end
   end
 
   always_ff @(posedge gclk) begin
     core_was_running <= core_was_running || rst_core_n;
     disp_was_running <= disp_was_running || rst_disp_n;
-    core_reset_seen  <= core_reset_seen || (core_was_running && !rst_core_n);
-    disp_reset_seen  <= disp_reset_seen || (disp_was_running && !rst_disp_n);
+    timing_was_running <= timing_was_running || (rst_disp_n && disp.running);
+    core_reset_seen <= core_reset_seen || (core_was_running && !rst_core_n);
+    disp_reset_seen <= disp_reset_seen || (disp_was_running && !rst_disp_n);
   end
 
   always_comb begin
     c_shown_after_resync : cover (resynced && u_out_fifo.take_head);
     c_shown_after_core_reset : cover (core_reset_seen && u_out_fifo.take_head);
     c_shown_after_disp_reset : cover (disp_reset_seen && u_out_fifo.take_head);
+    c_shown_after_restart : cover (restarted && u_out_fifo.take_head);
+    c_shown_after_eye_off : cover (eye_was_off && u_out_fifo.take_head);
   end
 
 endmodule

@@ -8,7 +8,7 @@ module pa_sample_fv
 #(
     parameter int unsigned QUEUE_DEPTH = 2,
     parameter int unsigned TICKETS     = 2,
-    parameter int unsigned FILL_BOUND  = 3,
+    parameter int unsigned FILL_BOUND  = 2,
     parameter int unsigned READY_GAP   = 2
 ) (
     input logic       clk,
@@ -224,12 +224,110 @@ module pa_sample_fv
   );
 
   // ==========================================================================
+  // Invariants
+  // ==========================================================================
+  // These close the induction of the order proof. The places that can hold
+  // a quad are listed oldest first: the sampler output buffer, the filter
+  // stages, the window and read stages, the head record and the queue. The
+  // quads held there are the quads counted in and not yet out, the watched
+  // quad is found at its own index, and both buffers keep their pointers
+  // and the output credit consistent.
+  localparam int unsigned OutSlots = 8;
+  localparam int unsigned FilterStages = 3;
+  localparam int unsigned Stages = FilterStages + 3;
+  localparam int unsigned Places = OutSlots + Stages + QUEUE_DEPTH;
+  localparam int unsigned OutPtrW = $clog2(OutSlots);
+  localparam int unsigned QueuePtrW = $clog2(QUEUE_DEPTH);
+
+  if (QUEUE_DEPTH != 2 ** QueuePtrW) begin : g_bad_depth
+    $error("pa_sample_fv walks the queue with a power-of-two depth");
+  end
+
+  typedef logic [$clog2(QUEUE_DEPTH+OutSlots+2):0] quad_count_t;
+
+  logic        [Places-1:0] place_quad;
+  logic        [Places-1:0] place_tag;
+  quad_count_t              quads_held;
+  quad_count_t              watch_place;
+  logic                     watch_found;
+  logic                     watch_place_tag;
+  logic                     out_pointers_ok;
+  logic                     queue_pointers_ok;
+  logic                     out_credit_ok;
+
+  always_comb begin
+    for (int i = 0; i < OutSlots; i++) begin
+      samp_quad_t entry;
+      entry = u_sampler.u_out.g_flops.mem[OutPtrW'(u_sampler.u_out.read_pointer+OutPtrW'(i))];
+      place_quad[i] = i < int'(u_sampler.out_count);
+      place_tag[i] = entry.qx[0];
+    end
+
+    for (int s = 0; s < FilterStages; s++) begin
+      int stage;
+      stage = FilterStages - 1 - s;
+      place_quad[OutSlots+s] = u_sampler.filt_valid[stage] && u_sampler.filt_info[stage].last;
+      place_tag[OutSlots+s] = u_sampler.filt_info[stage].qx[0];
+    end
+    place_quad[OutSlots+FilterStages]   = u_sampler.win_valid && u_sampler.win_info.last;
+    place_tag[OutSlots+FilterStages]    = u_sampler.win_info.qx[0];
+    place_quad[OutSlots+FilterStages+1] = u_sampler.read_valid && u_sampler.read_info.last;
+    place_tag[OutSlots+FilterStages+1]  = u_sampler.read_info.qx[0];
+    place_quad[OutSlots+FilterStages+2] = u_sampler.head_valid && u_sampler.head.last;
+    place_tag[OutSlots+FilterStages+2]  = u_sampler.head.qx[0];
+
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      quad_rec_t entry;
+      entry = u_queue.u_fifo.g_flops.mem[QueuePtrW'(u_queue.u_fifo.read_pointer+QueuePtrW'(i))];
+      place_quad[OutSlots+Stages+i] = i < int'(u_queue.u_fifo.count) && entry.last;
+      place_tag[OutSlots+Stages+i] = entry.qx[0];
+    end
+  end
+
+  assign watch_place = quad_count_t'(u_prop.watch_index - u_prop.quads_out);
+
+  always_comb begin
+    quads_held      = '0;
+    watch_found     = 1'b0;
+    watch_place_tag = 1'b0;
+    for (int i = 0; i < Places; i++) begin
+      if (place_quad[i]) begin
+        if (quads_held == watch_place) begin
+          watch_found     = 1'b1;
+          watch_place_tag = place_tag[i];
+        end
+        quads_held = quads_held + 1'b1;
+      end
+    end
+  end
+
+  assign out_pointers_ok = u_sampler.u_out.count <= OutSlots &&
+      u_sampler.u_out.write_pointer
+      == OutPtrW'(u_sampler.u_out.read_pointer + OutPtrW'(u_sampler.u_out.count));
+  assign queue_pointers_ok = u_queue.u_fifo.count <= QUEUE_DEPTH &&
+      u_queue.u_fifo.write_pointer
+      == QueuePtrW'(u_queue.u_fifo.read_pointer + QueuePtrW'(u_queue.u_fifo.count));
+  assign out_credit_ok = 5'(u_sampler.in_flight) + 5'(u_sampler.out_count) <= 5'(OutSlots);
+
+  always_comb begin
+    if (rst_n) begin
+      a_quads_held : assert (quads_held == quad_count_t'(u_prop.quads_in - u_prop.quads_out));
+      a_watch_place :
+      assert (!u_prop.watching || (watch_found && watch_place_tag == u_prop.watch_tag));
+      a_out_pointers : assert (out_pointers_ok);
+      a_queue_pointers : assert (queue_pointers_ok);
+      a_out_credit : assert (out_credit_ok);
+    end
+  end
+
+  // ==========================================================================
   // Reach
   // ==========================================================================
   always_comb begin
     if (rst_n) begin
       c_full_queue : cover (rec_valid && !rec_in.ready && u_prop.watching);
       c_watched_out : cover (u_prop.watch_out && u_sampler.cnt_ticket_wait == 1'b0 && issued != '0);
+      c_long_service : cover (u_prop.watch_out && u_prop.watch_age >= 14);
     end
   end
 

@@ -7,13 +7,13 @@ prove
 reach
 
 [options]
-prove: mode bmc
-prove: depth 30
+prove: mode prove
+prove: depth 2
 reach: mode bmc
 reach: depth 24
 
 [engines]
-prove: abc bmc3
+prove: smtbmc bitwuzla
 reach: abc bmc3
 
 [script]
@@ -22,9 +22,16 @@ reach: read_slang --no-synthesis-define -D FORMAL -D PA_REACH -D PA_CACHE_SLOTS=
 prep -top pa_tile_dir_fv
 flatten
 reach: chformal -remove c:u_prop.*
-# Slot fields that are read only after they are written start from zero,
-# which keeps their unused upper bits out of the search.
+# Slot fields, the set copy and the request registers are read only after
+# they are written, so they start from zero rather than from any value.
 setundef -zero -init w:u_half.u_slots.st_tag w:u_half.u_slots.st_ticket w:u_half.u_slots.st_pin w:u_half.u_slots.st_stamp w:u_half.u_slots.st_pf_fill
+setundef -zero -init w:u_half.u_slots.read_ways w:u_half.queue* w:u_half.r_req w:u_half.w_req w:u_half.w_tag w:u_half.last_tag
+# Split word-wide cells so that bits outside the cone of the assertions,
+# such as the debug readback, are removed.
+memory_map
+opt -full
+splitcells
+opt_clean
 
 [files]
 rtl rtl

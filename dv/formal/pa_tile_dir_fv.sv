@@ -61,23 +61,31 @@ module pa_tile_dir_fv
   // ==========================================================================
   // Demand lookups carry the sequence number of their quad, which never
   // falls. Quads retire in order and never ahead of their lookups, and the
-  // count restarts at a flush, as in the sampler.
-  seq_t seq;
-  seq_t retired;
+  // count restarts at a flush, as in the sampler. Both counts are kept at
+  // the width of SEQ_MAX, so the upper pin bits stay zero.
+  localparam int unsigned SeqCountW = $clog2(SEQ_MAX + 1);
+
+  logic [SeqCountW-1:0] seq_count;
+  logic [SeqCountW-1:0] retired_count;
+  seq_t                 seq;
+  seq_t                 retired;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      seq     <= '0;
-      retired <= '0;
+      seq_count     <= '0;
+      retired_count <= '0;
     end else begin
-      if (seq_step && seq != seq_t'(SEQ_MAX)) begin
-        seq <= seq + 1'b1;
+      if (seq_step && seq_count != SeqCountW'(SEQ_MAX)) begin
+        seq_count <= seq_count + 1'b1;
       end
-      if (retire_step && retired < seq) begin
-        retired <= retired + 1'b1;
+      if (retire_step && retired_count < seq_count) begin
+        retired_count <= retired_count + 1'b1;
       end
     end
   end
+
+  assign seq     = seq_t'(seq_count);
+  assign retired = seq_t'(retired_count);
 
   // ==========================================================================
   // Neighbours
@@ -218,7 +226,15 @@ module pa_tile_dir_fv
       .victim_state    (u_half.u_slots.st_state[u_half.w_set][u_half.victim]),
       .victim_held     (u_half.u_slots.st_held[u_half.w_set][u_half.victim]),
       .victim_pin_valid(u_half.u_slots.st_pin_valid[u_half.w_set][u_half.victim]),
-      .victim_pin      (u_half.u_slots.st_pin[u_half.w_set][u_half.victim])
+      .victim_pin      (u_half.u_slots.st_pin[u_half.w_set][u_half.victim]),
+      .read_valid      (u_half.r_valid),
+      .read_set        (u_half.r_set),
+      .read_req_set    (u_half.r_req.set),
+      .read_ways       (u_half.r_way),
+      .slot_state      (u_half.u_slots.st_state),
+      .slot_held       (u_half.u_slots.st_held),
+      .slot_pin_valid  (u_half.u_slots.st_pin_valid),
+      .slot_pin        (u_half.u_slots.st_pin)
   );
 
   // ==========================================================================

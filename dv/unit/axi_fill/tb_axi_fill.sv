@@ -195,6 +195,8 @@ module tb_axi_fill;
   read_t       reads                 [    $];
   int unsigned lat_min;
   int unsigned lat_max;
+  int unsigned tile_lat_min;
+  int unsigned tile_lat_max;
   int unsigned ar_rate;
   int unsigned r_rate;
   int unsigned tile_err_rate;
@@ -204,6 +206,8 @@ module tb_axi_fill;
   longint      r_tile_beats = 0;
   int          tile_inflight;
   int          tile_inflight_max = 0;
+  int          all_ids_clocks = 0;
+  int          ring_full_clocks = 0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -218,11 +222,15 @@ module tb_axi_fill;
       // Address acceptance
       if (axi.arvalid && axi.arready) begin
         read_t rd;
-        rd.id       = axi.arid;
-        rd.addr     = axi.araddr;
-        rd.len      = int'(axi.arlen);
-        rd.beat     = 0;
-        rd.ready_at = cycle + longint'($urandom_range(lat_min, lat_max));
+        rd.id   = axi.arid;
+        rd.addr = axi.araddr;
+        rd.len  = int'(axi.arlen);
+        rd.beat = 0;
+        if (axi.arid < AXI_ID_W'(HDR_ID_BASE)) begin
+          rd.ready_at = cycle + longint'($urandom_range(tile_lat_min, tile_lat_max));
+        end else begin
+          rd.ready_at = cycle + longint'($urandom_range(lat_min, lat_max));
+        end
         rd.err_beat = -1;
         rd.err_resp = AXI_OKAY;
         if (axi.arid < AXI_ID_W'(HDR_ID_BASE)) begin
@@ -300,6 +308,12 @@ module tb_axi_fill;
       if (tile_inflight > tile_inflight_max) begin
         tile_inflight_max <= tile_inflight;
       end
+      if (tile_inflight == TILE_IDS) begin
+        all_ids_clocks <= all_ids_clocks + 1;
+        if (fill_req.valid && !fill_req.ready) begin
+          ring_full_clocks <= ring_full_clocks + 1;
+        end
+      end
       axi.arready <= $urandom_range(0, 99) < ar_rate;
     end
   end
@@ -317,10 +331,13 @@ module tb_axi_fill;
   // Row clients
   // ==========================================================================
   logic        clients_on;
+  logic        reuse_on = 1'b0;
   int unsigned client_rate;
   int          mesh_issued;
   int          mesh_completed;
   int          mesh_errors;
+  int          mesh_held;
+  logic        mesh_waiting;
   logic        mesh_idle;
   int          layer_issued;
   int          layer_completed;
@@ -331,7 +348,10 @@ module tb_axi_fill;
   int          debug_issued;
   int          debug_completed;
   int          debug_errors;
+  int          debug_held;
+  logic        debug_waiting;
   logic        debug_idle;
+  int          passed_waiting = 0;
 
   tb_rd_client #(
       .NAME     ("mesh"),
@@ -344,10 +364,13 @@ module tb_axi_fill;
       .enable   (clients_on),
       .rate     (client_rate),
       .depth    (1),
+      .reuse    (reuse_on),
       .rd       (mesh_rd.client),
       .issued   (mesh_issued),
       .completed(mesh_completed),
       .errors   (mesh_errors),
+      .held     (mesh_held),
+      .waiting  (mesh_waiting),
       .idle     (mesh_idle)
   );
 
@@ -363,11 +386,14 @@ module tb_axi_fill;
       .enable   (clients_on),
       .rate     (client_rate),
       .depth    (layer_depth),
+      .reuse    (1'b0),
       .rd       (layer_rd.client),
       .issued   (layer_issued),
       .completed(layer_completed),
       .errors   (layer_errors),
       .deepest  (layer_deepest),
+      .held     (),
+      .waiting  (),
       .idle     (layer_idle)
   );
 
@@ -382,12 +408,26 @@ module tb_axi_fill;
       .enable   (clients_on),
       .rate     (client_rate),
       .depth    (1),
+      .reuse    (reuse_on),
       .rd       (debug_rd.client),
       .issued   (debug_issued),
       .completed(debug_completed),
       .errors   (debug_errors),
+      .held     (debug_held),
+      .waiting  (debug_waiting),
       .idle     (debug_idle)
   );
+
+  // Grants to other clients while a request waits on its own tag
+  always_ff @(posedge clk) begin
+    if (rst_n && (mesh_waiting || debug_waiting)) begin
+      if (cnt_tile_read || cnt_hdr_read || (layer_rd.req_valid && layer_rd.req_ready) ||
+          (!mesh_waiting && mesh_rd.req_valid && mesh_rd.req_ready) ||
+          (!debug_waiting && debug_rd.req_valid && debug_rd.req_ready)) begin
+        passed_waiting <= passed_waiting + 1;
+      end
+    end
+  end
 
   // ==========================================================================
   // Header prefetches
@@ -584,6 +624,8 @@ module tb_axi_fill;
     phase_rows    = rows;
     lat_min       = lmin;
     lat_max       = lmax;
+    tile_lat_min  = lmin;
+    tile_lat_max  = lmax;
     ar_rate       = ar;
     r_rate        = r;
     tile_err_rate = terr;
@@ -665,7 +707,10 @@ module tb_axi_fill;
 
   initial begin
     if (!$value$plusargs("image=%s", path)) begin
-      path = "build/unit/axi_fill/image.txt";
+      if (!$value$plusargs("unit_dir=%s", path)) begin
+        path = "build/unit/axi_fill";
+      end
+      path = {path, "/image.txt"};
     end
     status = $system(
         $sformatf(
@@ -720,21 +765,42 @@ module tb_axi_fill;
     measure_rate(48, 320, "150 ns-1 us", beats_per_clock);
 
     // ------------------------------------------------------------------------
-    // Every tile ID in flight at once, with header and row reads alongside
+    // Every tile ID in flight at once. Tile reads take 2,000 to 2,400 clocks
+    // and headers at most 40, so the ring fills and holds every ID.
+    // ------------------------------------------------------------------------
+    set_phase(0, RawRows, 8, 40, 100, 100, 0, 100, 1'b1);
+    tile_lat_min      = 2000;
+    tile_lat_max      = 2400;
+    client_rate       = 20;
+    tile_inflight_max = 0;
+    all_ids_clocks    = 0;
+    ring_full_clocks  = 0;
+    fill_budget       = fills_issued + 3 * TILE_IDS;
+    wait_fills(fills_done + 3 * TILE_IDS, "all IDs, directed");
+    wait_quiet("all IDs, directed");
+    $display(
+        "tb_axi_fill: all IDs, directed: %0d tile reads in flight at most, all in flight for %0d clocks",
+        tile_inflight_max, all_ids_clocks);
+    $display("tb_axi_fill: all IDs, directed: a fill request refused in %0d of those clocks",
+             ring_full_clocks);
+    if (tile_inflight_max != TILE_IDS || ring_full_clocks == 0) begin
+      $error("tb_axi_fill: at most %0d tile reads in flight behind a full ring, expected %0d",
+             tile_inflight_max, TILE_IDS);
+      errors++;
+    end
+
+    // ------------------------------------------------------------------------
+    // Tile IDs in flight under random latency, reported only
     // ------------------------------------------------------------------------
     set_phase(0, RawRows, 600, 700, 100, 100, 0, 100, 1'b1);
     client_rate       = 20;
     tile_inflight_max = 0;
     fill_budget       = fills_issued + 200;
-    wait_fills(fills_done + 200, "all IDs");
-    wait_quiet("all IDs");
-    $display("tb_axi_fill: %0d tile reads in flight at most at latency 600-700 clocks",
-             tile_inflight_max);
-    if (tile_inflight_max != TILE_IDS) begin
-      $error("tb_axi_fill: at most %0d tile reads in flight, expected %0d", tile_inflight_max,
-             TILE_IDS);
-      errors++;
-    end
+    wait_fills(fills_done + 200, "all IDs, random");
+    wait_quiet("all IDs, random");
+    $display(
+        "tb_axi_fill: all IDs, random: %0d tile reads in flight at most at latency 600-700 clocks",
+        tile_inflight_max);
 
     // ------------------------------------------------------------------------
     // Abort in mid-traffic, then flush and restart at ticket 0
@@ -800,6 +866,25 @@ module tb_axi_fill;
              layer_completed, layer_deepest);
     if (layer_deepest < 2) begin
       $error("tb_axi_fill: no layer ID carried more than one read");
+      errors++;
+    end
+
+    // ------------------------------------------------------------------------
+    // Mesh and debug tags presented while their reads are outstanding
+    // ------------------------------------------------------------------------
+    set_phase(0, Rows, 20, 300, 70, 80, 20, 60, 1'b1);
+    client_rate = 50;
+    layer_depth = 4;
+    reuse_on    = 1'b1;
+    fill_budget = fills_issued + 1000;
+    wait_fills(fills_done + 1000, "busy tags");
+    wait_quiet("busy tags");
+    reuse_on = 1'b0;
+    $display(
+        "tb_axi_fill: busy tags: %0d mesh and %0d debug requests held, others granted in %0d clocks",
+        mesh_held, debug_held, passed_waiting);
+    if (mesh_held < 10 || debug_held < 10 || passed_waiting == 0) begin
+      $error("tb_axi_fill: too few requests waited on an outstanding tag");
       errors++;
     end
 

@@ -3,7 +3,10 @@
 // ============================================================================
 
 // Up to depth reads, at most DEPTH, can be in flight on one tag. Their beats
-// must return in the order in which the reads were requested.
+// must return in the order in which the reads were requested. A client of
+// one read per tag presents, with reuse, a tag whose read is still
+// outstanding, and the engine must hold that request until the last beat of
+// the read has been delivered.
 module tb_rd_client
   import pa_pkg::*;
   import tb_axi_fill_pkg::*;
@@ -19,20 +22,24 @@ module tb_rd_client
     input  logic           enable,
     input  int unsigned    rate,
     input  int unsigned    depth,
+    input  logic           reuse,
            pa_rd_if.client rd,
     output int             issued = 0,
     output int             completed = 0,
     output int             errors = 0,
     output int             deepest = 0,
+    output int             held = 0,
+    output logic           waiting,
     output logic           idle
 );
 
   localparam int unsigned PageBytes = 4096;
+  localparam int unsigned Slots = (DEPTH > 1) ? DEPTH : 2;
 
   int                    count     [TAGS];
   int                    head      [TAGS];
-  logic [AXI_ADDR_W-1:0] read_addr [TAGS] [DEPTH];
-  int                    read_len  [TAGS] [DEPTH];
+  logic [AXI_ADDR_W-1:0] read_addr [TAGS] [Slots];
+  int                    read_len  [TAGS] [Slots];
   int                    beat      [TAGS];
 
   logic                  req_valid;
@@ -40,12 +47,14 @@ module tb_rd_client
   logic [ AXI_LEN_W-1:0] req_len;
   logic [  RD_TAG_W-1:0] req_tag;
   logic                  quiet;
+  logic                  req_held;
 
   assign rd.req_valid = req_valid;
   assign rd.req_addr  = req_addr;
   assign rd.req_len   = req_len;
   assign rd.req_tag   = req_tag;
   assign idle         = quiet && !req_valid;
+  assign waiting      = DEPTH == 1 && req_valid && count[req_tag] != 0;
 
   always_comb begin
     quiet = 1'b1;
@@ -58,11 +67,13 @@ module tb_rd_client
   // when a tag takes several reads
   function automatic int free_tag();
     int first;
-    first = (depth > 1) ? int'($urandom_range(0, TAGS - 1)) : 0;
+    int limit;
+    first = (depth > 1 || reuse) ? int'($urandom_range(0, TAGS - 1)) : 0;
+    limit = (DEPTH == 1) ? (reuse ? 2 : 1) : ((depth < DEPTH) ? int'(depth) : DEPTH);
     for (int k = 0; k < TAGS; k++) begin
       int t;
       t = (first + k) % TAGS;
-      if (count[t] < DEPTH && count[t] < depth) begin
+      if (count[t] < limit) begin
         return t;
       end
     end
@@ -77,6 +88,7 @@ module tb_rd_client
         beat[t]  <= 0;
       end
       req_valid <= 1'b0;
+      req_held  <= 1'b0;
     end else begin
       int count_next[TAGS];
       count_next = count;
@@ -103,7 +115,7 @@ module tb_rd_client
           end
           if (rd.rsp_last) begin
             beat[t] <= 0;
-            head[t] <= (head[t] + 1) % DEPTH;
+            head[t] <= (head[t] + 1) % Slots;
             count_next[t] = count_next[t] - 1;
             completed <= completed + 1;
           end else begin
@@ -113,13 +125,24 @@ module tb_rd_client
       end
 
       // Requests
+      if (waiting && !rd.req_ready) begin
+        req_held <= 1'b1;
+      end
       if (req_valid && rd.req_ready) begin
         int t;
         int slot;
         t = int'(req_tag);
-        slot = (head[t] + count[t]) % DEPTH;
+        slot = (head[t] + count[t]) % Slots;
+        if (DEPTH == 1 && count[t] != 0) begin
+          $error("%s: tag %0d taken while its read is outstanding", NAME, t);
+          errors <= errors + 1;
+        end
+        if (req_held) begin
+          held <= held + 1;
+        end
+        req_held <= 1'b0;
         read_addr[t][slot] <= req_addr;
-        read_len[t][slot]  <= int'(req_len);
+        read_len[t][slot] <= int'(req_len);
         count_next[t] = count_next[t] + 1;
         if (count_next[t] > deepest) begin
           deepest <= count_next[t];

@@ -1014,6 +1014,494 @@ task automatic cex_ticket_wrap();
 endtask
 
 // ============================================================================
+// Table write-backs in the select clock of a lookup
+// ============================================================================
+// The testbench keeps its own copy of the ways of half 0. It is updated from
+// the demand requests and responses, the table write-backs and the fill
+// completions at the directory port, and from the fills of tiles that only
+// the testbench prefetched. Each update carries the clock of its directory
+// write, so the copy can be taken as the directory held it in any clock.
+typedef enum int {
+  WB_DEMAND,
+  WB_WRITEBACK,
+  WB_PREFETCH,
+  WB_DONE
+} wb_event_e;
+
+typedef struct {
+  longint    clock;
+  wb_event_e kind;
+  int        set;
+  int        way;
+  int        tile;
+  int        seq;
+} wb_update_t;
+
+typedef struct {
+  int tile;
+  bit pending;
+  bit held;
+  bit pin_valid;
+  int pin;
+  bit pref;
+  int touch;
+} wb_way_t;
+
+typedef struct {
+  bit hit;
+  bit alloc;
+  bit drop;
+  bit replay;
+  int way;
+} wb_outcome_t;
+
+wb_update_t wb_log          [$];
+int         wb_req_tile     [int];
+int         wb_req_seq      [int];
+bit         wb_prefetched   [int];
+bit         wb_demanded     [int];
+bit         wb_active;
+int         wb_quads;
+int         wb_lead;
+
+// Lookup under test and what was seen of it
+int         wb_watch_tile;
+int         wb_watch_set;
+longint     wb_watch_accept;
+longint     wb_watch_select;
+bit         wb_watch_writeback;
+int         wb_watch_writeback_way;
+int         wb_watch_writeback_seq;
+int         wb_watch_retired;
+longint     wb_watch_response;
+int         wb_watch_response_way;
+longint     wb_watch_drop;
+int         wb_watch_drop_seq;
+int         wb_watch_fill_slot;
+bit         wb_watch_stalled;
+
+function automatic int slot_set(int addr);
+  return (addr / CACHE_WAYS) % CACHE_SETS;
+endfunction
+
+function automatic int slot_way(int addr);
+  return addr % CACHE_WAYS;
+endfunction
+
+// Updates are kept in clock order, because a demand write is seen one clock
+// late in its response
+function automatic void wb_push(longint clock, wb_event_e kind, int addr, int tile, int seq);
+  wb_update_t update;
+  int         position;
+  update.clock = clock;
+  update.kind  = kind;
+  update.set   = slot_set(addr);
+  update.way   = slot_way(addr);
+  update.tile  = tile;
+  update.seq   = seq;
+  position     = wb_log.size();
+  while (position > 0 && wb_log[position-1].clock > clock) begin
+    position--;
+  end
+  wb_log.insert(position, update);
+endfunction
+
+task automatic wb_reset();
+  wb_log.delete();
+  wb_req_tile.delete();
+  wb_req_seq.delete();
+  wb_prefetched.delete();
+  wb_demanded.delete();
+  wb_quads               = 0;
+  wb_watch_tile          = -1;
+  wb_watch_set           = -1;
+  wb_watch_accept        = -1;
+  wb_watch_select        = -1;
+  wb_watch_writeback     = 1'b0;
+  wb_watch_writeback_way = -1;
+  wb_watch_writeback_seq = -1;
+  wb_watch_retired       = 0;
+  wb_watch_response      = -1;
+  wb_watch_response_way  = -1;
+  wb_watch_drop          = -1;
+  wb_watch_drop_seq      = -1;
+  wb_watch_fill_slot     = -1;
+  wb_watch_stalled       = 1'b0;
+endtask
+
+always @(posedge clk) begin
+  if (rst_n && wb_active) begin
+    // Demand requests and their directory writes
+    if (u_dut.dir_port.req_valid[0] && u_dut.dir_port.req_ready[0]) begin
+      int key;
+      key = tile_key(int'(u_dut.dir_port.req_tx[0]), int'(u_dut.dir_port.req_ty[0]));
+      wb_req_tile[int'(u_dut.dir_port.req_id[0])] = key;
+      wb_req_seq[int'(u_dut.dir_port.req_id[0])]  = int'(u_dut.dir_port.req_seq[0]);
+      wb_demanded[key] = 1'b1;
+      if (key == wb_watch_tile) begin
+        wb_watch_accept = cycle;
+      end
+    end
+    if (u_dut.dir_port.rsp_valid[0]) begin
+      int id;
+      id = int'(u_dut.dir_port.rsp_id[0]);
+      wb_push(cycle - 1, WB_DEMAND, int'(u_dut.dir_port.rsp_addr[0]), wb_req_tile[id],
+              wb_req_seq[id]);
+      if (wb_req_tile[id] == wb_watch_tile && wb_watch_response < 0) begin
+        wb_watch_response     = cycle;
+        wb_watch_response_way = slot_way(int'(u_dut.dir_port.rsp_addr[0]));
+      end
+    end
+    if (u_dut.dir_port.pin_valid[0]) begin
+      wb_push(cycle, WB_WRITEBACK, int'(u_dut.dir_port.pin_addr[0]), -1,
+              int'(u_dut.dir_port.pin_seq[0]));
+    end
+    if (u_dut.dir_port.stalled[0] && wb_watch_accept >= 0 && wb_watch_response < 0) begin
+      wb_watch_stalled = 1'b1;
+    end
+
+    // Fills
+    if (fill_done.done_valid && fill_done.done_slot[SLOT_W-1] == 1'b0) begin
+      wb_push(cycle, WB_DONE, int'(fill_done.done_slot[SLOT_W-2:0]), -1, 0);
+    end
+    if (fill_req.valid && fill_req.ready && fill_req.data.slot[SLOT_W-1] == 1'b0) begin
+      int key;
+      key = tile_key(int'(fill_req.data.tx), int'(fill_req.data.ty));
+      if (wb_prefetched.exists(key) && !wb_demanded.exists(key)) begin
+        wb_push(cycle - 1, WB_PREFETCH, int'(fill_req.data.slot[SLOT_W-2:0]), key, 0);
+      end
+      if (key == wb_watch_tile) begin
+        wb_watch_fill_slot = int'(fill_req.data.slot[SLOT_W-2:0]);
+      end
+    end
+
+    // First select of the watched lookup and the write-back of that clock
+    if (u_dut.u_dir.g_half[0].u_half.s_load && wb_watch_select < 0
+        && tile_key(int'(u_dut.u_dir.g_half[0].u_half.s_req.tx),
+                    int'(u_dut.u_dir.g_half[0].u_half.s_req.ty)) == wb_watch_tile) begin
+      wb_watch_select = cycle;
+      if (u_dut.dir_port.pin_valid[0]
+          && slot_set(int'(u_dut.dir_port.pin_addr[0])) == wb_watch_set) begin
+        wb_watch_writeback     = 1'b1;
+        wb_watch_writeback_way = slot_way(int'(u_dut.dir_port.pin_addr[0]));
+        wb_watch_writeback_seq = int'(u_dut.dir_port.pin_seq[0]);
+      end
+    end
+    if (wb_watch_select >= 0 && cycle == wb_watch_select + 1) begin
+      wb_watch_retired = int'(u_dut.retire.retired);
+    end
+
+    // Drop report of the watched prefetch
+    if (pref.tile_drop[0]
+        && tile_key(int'(pref.drop_tx[0]), int'(pref.drop_ty[0])) == wb_watch_tile) begin
+      wb_watch_drop     = cycle;
+      wb_watch_drop_seq = int'(pref.drop_seq[0]);
+    end
+  end
+end
+
+// Ways of one set as the directory holds them in `clock`, that is with
+// every write of the clocks before it
+function automatic void wb_state(longint clock, int set, output wb_way_t ways[CACHE_WAYS],
+                                 output int newest);
+  for (int w = 0; w < CACHE_WAYS; w++) begin
+    ways[w] = '{tile: -1, pending: 1'b0, held: 1'b0, pin_valid: 1'b0, pin: 0, pref: 1'b0,
+                touch: 0};
+  end
+  newest = 0;
+  foreach (wb_log[k]) begin
+    wb_update_t u;
+    u = wb_log[k];
+    if (u.clock >= clock || u.set != set) begin
+      continue;
+    end
+    case (u.kind)
+      WB_DEMAND: begin
+        if (ways[u.way].tile != u.tile) begin
+          ways[u.way].tile    = u.tile;
+          ways[u.way].pending = 1'b1;
+          newest              = u.way;
+        end
+        ways[u.way].held      = 1'b1;
+        ways[u.way].pin_valid = 1'b1;
+        ways[u.way].pin       = u.seq;
+        ways[u.way].pref      = 1'b0;
+        ways[u.way].touch     = 0;
+      end
+      WB_WRITEBACK: begin
+        ways[u.way].held      = 1'b0;
+        ways[u.way].pin_valid = 1'b1;
+        ways[u.way].pin       = u.seq;
+        ways[u.way].touch     = 0;
+      end
+      WB_PREFETCH: begin
+        ways[u.way].tile      = u.tile;
+        ways[u.way].pending   = 1'b1;
+        ways[u.way].held      = 1'b0;
+        ways[u.way].pin_valid = 1'b0;
+        ways[u.way].pref      = 1'b1;
+        ways[u.way].touch     = wb_lead;
+        newest                = u.way;
+      end
+      default: begin
+        ways[u.way].pending = 1'b0;
+      end
+    endcase
+  end
+endfunction
+
+// Outcome of a lookup read from the set as the directory held it at the end
+// of its select clock. Every quad of these cases lies in output line 0, so
+// every touch is recent, a demand touch lies in line 0 and a prefetch touch
+// PREFETCH.LEAD lines further down.
+function automatic wb_outcome_t wb_decide(bit is_prefetch, int tile, int set, longint select,
+                                          int retired);
+  wb_way_t     ways     [CACHE_WAYS];
+  bit          eligible [CACHE_WAYS];
+  int          newest;
+  int          victim;
+  wb_outcome_t out;
+  out = '{hit: 1'b0, alloc: 1'b0, drop: 1'b0, replay: 1'b0, way: -1};
+  wb_state(select + 1, set, ways, newest);
+  for (int w = 0; w < CACHE_WAYS; w++) begin
+    if (ways[w].tile == tile) begin
+      out.hit = 1'b1;
+      out.way = w;
+      return out;
+    end
+  end
+
+  victim = -1;
+  for (int w = 0; w < CACHE_WAYS; w++) begin
+    eligible[w] = (ways[w].tile < 0) || (!ways[w].pending && !ways[w].held
+        && !(ways[w].pin_valid && ways[w].pin >= retired));
+    if (victim < 0 && eligible[w] && ways[w].tile < 0) begin
+      victim = w;
+    end
+  end
+  if (victim < 0 && eligible[newest] && !ways[newest].pref) begin
+    victim = newest;
+  end
+  if (victim < 0) begin
+    for (int w = 0; w < CACHE_WAYS; w++) begin
+      if (eligible[w] && (victim < 0 || ways[w].touch < ways[victim].touch)) begin
+        victim = w;
+      end
+    end
+  end
+
+  out.way = victim;
+  if (victim < 0) begin
+    out.drop   = is_prefetch;
+    out.replay = !is_prefetch;
+  end else if (is_prefetch && ways[victim].tile >= 0) begin
+    out.drop = 1'b1;
+  end else begin
+    out.alloc = 1'b1;
+  end
+  return out;
+endfunction
+
+// Newest pin of a set as the directory holds it in `clock`
+function automatic int wb_newest_pin(int set, longint clock);
+  wb_way_t ways[CACHE_WAYS];
+  int      newest;
+  int      pin;
+  wb_state(clock, set, ways, newest);
+  pin = 0;
+  for (int w = 0; w < CACHE_WAYS; w++) begin
+    if (ways[w].pin_valid && ways[w].pin > pin) begin
+      pin = ways[w].pin;
+    end
+  end
+  return pin;
+endfunction
+
+// One quad of output line 0 sampling tile (tx[c], ty[c]) in channel c
+task automatic wb_quad(int tx[NUM_CH], int ty[NUM_CH]);
+  tile_quad(0, wb_quads, tx, ty);
+  wb_quads++;
+endtask
+
+task automatic wb_check(string name, bit is_prefetch, bit same_way, int reuse_seq);
+  wb_way_t     ways   [CACHE_WAYS];
+  int          newest;
+  wb_outcome_t want;
+  string       outcome;
+
+  if (wb_watch_select < 0) begin
+    fail("watched lookup never selected");
+    return;
+  end
+  if (!wb_watch_writeback) begin
+    fail($sformatf("case not reached: no write-back to set %0d in the select clock %0d",
+                   wb_watch_set, wb_watch_select));
+    return;
+  end
+  $display("%s: lookup selected in clock %0d with a write-back of way %0d, pin %0d",
+           name, wb_watch_select, wb_watch_writeback_way, wb_watch_writeback_seq);
+
+  // The write-back is the one of tile X, carrying its newest quad
+  wb_state(wb_watch_select, wb_watch_set, ways, newest);
+  if (ways[wb_watch_writeback_way].tile != tile_key(cex_column(0), 0)) begin
+    fail($sformatf("write-back of way %0d holding tile %0d, not tile X",
+                   wb_watch_writeback_way, ways[wb_watch_writeback_way].tile));
+  end
+  if (wb_watch_writeback_seq != reuse_seq) begin
+    fail($sformatf("write-back of tile X carries pin %0d, its newest quad is %0d",
+                   wb_watch_writeback_seq, reuse_seq));
+  end
+
+  want = wb_decide(is_prefetch, wb_watch_tile, wb_watch_set, wb_watch_select, wb_watch_retired);
+  outcome = want.hit ? "hit" : want.alloc ? "allocation" : want.drop ? "drop" : "replay";
+  $display("%s: model expects %s on way %0d (retire count %0d)", name, outcome, want.way,
+           wb_watch_retired);
+  if ((want.way == wb_watch_writeback_way) != same_way) begin
+    fail($sformatf("case not reached: write-back on way %0d, lookup on way %0d",
+                   wb_watch_writeback_way, want.way));
+  end
+
+  if (is_prefetch) begin
+    if (want.drop) begin
+      if (wb_watch_drop < 0) begin
+        fail("prefetch not dropped");
+      end else begin
+        int pin;
+        pin = wb_newest_pin(wb_watch_set, wb_watch_drop - 1);
+        if (wb_watch_drop_seq != pin) begin
+          fail($sformatf("dropped prefetch reports pin %0d, the newest pin of set %0d is %0d",
+                         wb_watch_drop_seq, wb_watch_set, pin));
+        end
+      end
+      if (fetch_count.exists(wb_watch_tile)) begin
+        fail("dropped prefetch was filled");
+      end
+    end else begin
+      fail("case not reached: the model does not drop the prefetch");
+    end
+  end else begin
+    if (want.alloc) begin
+      if (wb_watch_stalled) begin
+        fail("demand lookup replayed with an eligible way in its set");
+      end
+      if (wb_watch_fill_slot != (wb_watch_set * CACHE_WAYS + want.way)) begin
+        fail($sformatf("demand miss filled way %0d of set %0d, expected way %0d",
+                       slot_way(wb_watch_fill_slot), slot_set(wb_watch_fill_slot), want.way));
+      end
+      if (wb_watch_response_way != want.way) begin
+        fail($sformatf("demand lookup answered with way %0d, expected way %0d",
+                       wb_watch_response_way, want.way));
+      end
+    end else begin
+      fail("case not reached: the model does not allocate the demand miss");
+    end
+  end
+endtask
+
+// Set CexSet of half 0 holds tile X (row 0) in way 0, tiles of rows 1 to 6
+// held by the table in ways 1 to 6 and a prefetched tile (row 7) in way 7.
+// The table then holds 15 entries, with X as the one left idle longest. The
+// next demand lookup takes the last free entry and the one after it lets X
+// go, so X is written back in the select clock of the first of the two, or
+// of a prefetch taken between them. X's newest quad has retired when the case
+// frees its way and is still queued when it pins it.
+task automatic writeback_case(string name, int seed, bit is_prefetch, bit same_way);
+  int x_tx;
+  int t_tx      [7];
+  int other_tx  [8];
+  int reuse_seq;
+
+  cex_start(name, seed);
+  cfg.pf_lead = PF_LEAD_W'(4);
+  wb_lead     = 4;
+  wb_reset();
+  wb_active = 1'b1;
+
+  x_tx = cex_column(0);
+  for (int r = 1; r < 7; r++) begin
+    t_tx[r] = cex_column(r);
+  end
+  for (int k = 0; k < 8; k++) begin
+    other_tx[k] = 40 + 2 * k;
+  end
+
+  // Fill the set
+  wb_quad('{x_tx, x_tx, x_tx}, '{0, 0, 0});
+  wait_idle(5000);
+  for (int r = 1; r < 7; r++) begin
+    wb_quad('{t_tx[r], t_tx[r], t_tx[r]}, '{r, r, r});
+  end
+  wait_idle(5000);
+  wb_prefetched[tile_key(cex_column(7), 7)] = 1'b1;
+  prefetch(cex_column(7), 7);
+  wait (pref_queue[0].size() == 0);
+  wait_idle(5000);
+  for (int k = 0; k < 8; k++) begin
+    wb_quad('{other_tx[k], other_tx[k], other_tx[k]}, '{30, 30, 30});
+  end
+  wait_idle(5000);
+
+  // Stop the sampler behind enough quads that X's reuse stays queued
+  if (!same_way) begin
+    pix_ready_pct = 0;
+    for (int k = 0; k < 48; k++) begin
+      wb_quad('{other_tx[k%8], other_tx[(k+1)%8], other_tx[(k+2)%8]}, '{30, 30, 30});
+    end
+  end
+
+  // Reuse X, then every other entry after it
+  reuse_seq = wb_quads;
+  wb_quad('{x_tx, x_tx, x_tx}, '{0, 0, 0});
+  wb_quad('{t_tx[1], t_tx[2], t_tx[3]}, '{1, 2, 3});
+  wb_quad('{t_tx[4], t_tx[5], t_tx[6]}, '{4, 5, 6});
+  wb_quad('{other_tx[0], other_tx[1], other_tx[2]}, '{30, 30, 30});
+  wb_quad('{other_tx[3], other_tx[4], other_tx[5]}, '{30, 30, 30});
+  wb_quad('{other_tx[6], other_tx[7], other_tx[7]}, '{30, 30, 30});
+  if (same_way) begin
+    wait_idle(5000);
+  end else begin
+    wait (quad_queue.size() == 0);
+    repeat (400) @(posedge clk);
+  end
+
+  // Lookup under test and the one behind it
+  wb_watch_set = CexSet;
+  if (is_prefetch) begin
+    // The prefetch goes in the clock after the demand lookup of tile H, in
+    // which the quad after H needs no lookup, and tile N2 follows
+    wb_watch_tile = tile_key(cex_column(9), 9);
+    wb_prefetched[wb_watch_tile] = 1'b1;
+    echo_pf_tx = cex_column(9);
+    echo_pf_ty = 9;
+    echo_ty    = 40;
+    echo_tx    = 58;
+    wb_quad('{58, 58, 58}, '{40, 40, 40});
+    wb_quad('{t_tx[1], t_tx[2], t_tx[3]}, '{1, 2, 3});
+    wb_quad('{60, 60, 60}, '{40, 40, 40});
+  end else begin
+    wb_watch_tile = tile_key(cex_column(8), 8);
+    wb_quad('{cex_column(8), cex_column(8), cex_column(8)}, '{8, 8, 8});
+    wb_quad('{60, 60, 60}, '{40, 40, 40});
+  end
+  wait (quad_queue.size() == 0);
+  repeat (400) @(posedge clk);
+  pix_ready_pct = 100;
+  wait_idle(20000);
+  echo_tx   = -1;
+  wb_active = 1'b0;
+  report(name);
+  check_counts();
+  wb_check(name, is_prefetch, same_way, reuse_seq);
+endtask
+
+task automatic test_writeback_select();
+  writeback_case("writeback_prefetch_same", 211, 1'b1, 1'b1);
+  writeback_case("writeback_prefetch_other", 212, 1'b1, 1'b0);
+  writeback_case("writeback_demand_same", 213, 1'b0, 1'b1);
+  writeback_case("writeback_demand_other", 214, 1'b0, 1'b0);
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic run_one(string name);
@@ -1038,6 +1526,7 @@ task automatic run_one(string name);
     "cex_younger_quad_takes_last_way": cex_younger_quad_takes_last_way();
     "cex_flush_with_read_in_flight": cex_flush_with_read_in_flight();
     "cex_ticket_wrap": cex_ticket_wrap();
+    "writeback_select": test_writeback_select();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
@@ -1064,7 +1553,8 @@ task automatic run_tests(string name);
         "cex_table_writeback_pin_regression",
         "cex_younger_quad_takes_last_way",
         "cex_flush_with_read_in_flight",
-        "cex_ticket_wrap"
+        "cex_ticket_wrap",
+        "writeback_select"
     };
   end else if (name == "cex") begin
     names = '{

@@ -711,6 +711,37 @@ module tb_out_fifo;
     run_frame(M_NORMAL, "after late", -1, -1);
     check_counts("after the display reset");
 
+    // Frame number brought round in mid-frame by four quick restarts, while
+    // the FIFO is still full of the interrupted frame. Those quads carry the
+    // current number again, so the frame must underflow at its first quad
+    // rather than show them, and the next frame must stream cleanly.
+    n = frame_count - 1;
+    wait_line(Blank + 20);
+    @(posedge clk_core iff u_fifo.wcount > 400);
+    records[$].interrupted = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      @(posedge clk_core);
+      disp_en <= 1'b0;
+      @(posedge clk_disp iff !disp.running);
+      @(posedge clk_core);
+      disp_en <= 1'b1;
+      wait_frame_start();
+      if (i < 3) records[$].interrupted = 1'b1;
+    end
+    count = frame_count - 1;
+    if (records[count].frame_num != records[n].frame_num) begin
+      fail("frame number did not come round");
+    end
+    #1;
+    if (u_fifo.wcount < 256) begin
+      fail($sformatf("only %0d quads left when the number came round", u_fifo.wcount));
+    end
+    wait_frame_start();
+    check_record(count, "number come round", 0, 0);
+    run_frame(M_NORMAL, "after the number came round", -1, -1);
+    run_frame(M_NORMAL, "after the number came round", -1, -1);
+    check_counts("after the number came round");
+
     // Other latch leads. A lead of one clock is shorter than the event
     // crossing, so every such frame underflows at its first quad.
     for (int i = 0; i < 3; i++) begin
