@@ -7,13 +7,38 @@ set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 
-# Units under about 30,000 cells, largest first. The other eye units are far
-# larger and are not laid out alone.
-PNR_UNITS=${PNR_UNITS:-"pa_shared_flat pa_hdr_cache_flat pa_mesh_fetch_flat pa_fill_ring_flat
-  pa_out_fifo_flat pa_counters_flat pa_frame_ctrl_flat"}
-PNR_JOBS=${PNR_JOBS:-2}
+# ============================================================================
+# Units
+# ============================================================================
+# Every unit of the eye and the shared units, largest first by synthesized
+# cell count. Units under 40,000 cells are laid out whole. The decoder, the
+# compositor and the mesh lane are single modules past that size and are
+# laid out whole as well. The tile store is built at the reduced
+# configuration, and so is the directory, which is laid out as one of its
+# two halves. The coordinate generator is laid out as its homography
+# evaluator, mesh lane and one lane each of the reciprocal, the perspective
+# divider and the two splits by N. The scan-ahead generator is laid out as
+# its probe box and request filter, the demand lookup as its window stage,
+# and the sampler as one bilinear filter. The probe box (45,654 cells, of
+# which 23,358 lie outside its reciprocals and multipliers) and the
+# directory half (44,306) are only just past the limit and are laid out
+# whole.
+#
+# Units past 20,000 cells run one at a time with the whole memory cap, units
+# of 10,000 to 20,000 two at a time and smaller units three at a time, each
+# with its share of the cap.
+PNR_LARGE_DEFAULT="pa_decomp_flat pa_compositor_flat pa_mesh_lane_flat pa_scan_box_flat
+  pa_tile_dir_half_flat pa_hom_eval_flat pa_shared_flat pa_hdr_cache_flat pa_persp_div_flat
+  pa_scan_issue_flat pa_tile_store_flat"
+PNR_MEDIUM_DEFAULT="pa_layer_fetch_flat pa_tile_window_flat pa_mesh_fetch_flat pa_sample_queue_flat"
+PNR_SMALL_DEFAULT="pa_nsplit_flat pa_fill_ring_flat pa_mesh_split_flat pa_counters_flat
+  pa_recip_flat pa_bilinear_flat pa_axi_rd_flat pa_out_fifo_flat pa_dbg_route_flat
+  pa_cache_dbg_flat pa_frame_ctrl_flat"
+
+PNR_UNITS=${PNR_UNITS:-"$PNR_LARGE_DEFAULT $PNR_MEDIUM_DEFAULT $PNR_SMALL_DEFAULT"}
+PNR_MEM_TOTAL=${PNR_MEM_TOTAL:-21474836480}
+PNR_LARGE_CORES=${PNR_LARGE_CORES:-6}
 PNR_CORES=${PNR_CORES:-2}
-PNR_MEM_LIMIT=${PNR_MEM_LIMIT:-9663676416}
 PNR_WORK=${PNR_WORK:-$root/build/pnr}
 PYTHON=${PYTHON:-/usr/bin/python3}
 
@@ -23,6 +48,23 @@ if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
 fi
 mkdir -p "$PNR_WORK"
 
+# A unit that is in no default group, for example a new wrapper, is treated
+# as large.
+medium_set=" $(echo $PNR_MEDIUM_DEFAULT) "
+small_set=" $(echo $PNR_SMALL_DEFAULT) "
+large=()
+medium=()
+small=()
+for unit in $PNR_UNITS; do
+  case "$medium_set" in
+    *" $unit "*) medium+=("$unit"); continue ;;
+  esac
+  case "$small_set" in
+    *" $unit "*) small+=("$unit"); continue ;;
+  esac
+  large+=("$unit")
+done
+
 # ============================================================================
 # One unit
 # ============================================================================
@@ -30,13 +72,15 @@ mkdir -p "$PNR_WORK"
 # the checks below read.
 run_unit() {
   local unit=$1
+  local cores=$2
+  local limit=$3
   local log=$PNR_WORK/$unit
   local flow=(make --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/pnr/config.mk"
-              WORK_HOME="$PNR_WORK" PA_PNR_UNIT="$unit" NUM_CORES="$PNR_CORES")
+              WORK_HOME="$PNR_WORK" PA_PNR_UNIT="$unit" NUM_CORES="$cores")
   local final=$PNR_WORK/logs/asap7/paita_lsr/$unit/6_report.log
 
   "${flow[@]}" clean_all > "$log.flow.log" 2>&1
-  if ! prlimit --as="$PNR_MEM_LIMIT" "${flow[@]}" "$final" >> "$log.flow.log" 2>&1; then
+  if ! prlimit --as="$limit" "${flow[@]}" "$final" >> "$log.flow.log" 2>&1; then
     grep -E "ERROR|Error" "$log.flow.log" | head -20
     echo "pnr: layout of $unit failed"
     return 1
@@ -51,22 +95,38 @@ run_unit() {
 }
 
 # ============================================================================
-# Units, PNR_JOBS at a time
+# Groups, one after the other
 # ============================================================================
+# A group runs its units the given number at a time, and every running unit
+# has an equal share of the memory cap, so the layouts together never pass
+# it.
 failed=0
-running=()
-for unit in $PNR_UNITS; do
-  while [ "${#running[@]}" -ge "$PNR_JOBS" ]; do
-    wait "${running[0]}" || failed=1
-    running=("${running[@]:1}")
+
+run_group() {
+  local jobs=$1
+  local cores=$2
+  shift 2
+  local limit=$((PNR_MEM_TOTAL / jobs))
+  local running=()
+  local unit
+  local pid
+  for unit in "$@"; do
+    while [ "${#running[@]}" -ge "$jobs" ]; do
+      wait "${running[0]}" || failed=1
+      running=("${running[@]:1}")
+    done
+    echo "pnr: $unit started"
+    run_unit "$unit" "$cores" "$limit" &
+    running+=($!)
   done
-  echo "pnr: $unit started"
-  run_unit "$unit" &
-  running+=($!)
-done
-for pid in "${running[@]}"; do
-  wait "$pid" || failed=1
-done
+  for pid in "${running[@]}"; do
+    wait "$pid" || failed=1
+  done
+}
+
+run_group 1 "$PNR_LARGE_CORES" "${large[@]}"
+run_group 2 "$PNR_CORES" "${medium[@]}"
+run_group 3 "$PNR_CORES" "${small[@]}"
 
 # ============================================================================
 # Report check

@@ -15,6 +15,15 @@ include $(abspath $(dir $(lastword $(MAKEFILE_LIST)))../config.mk)
 
 export VERILOG_FILES += $(sort $(wildcard $(PA_ROOT)/syn/pnr/pa_*_flat.sv))
 
+# The directory, its half and the tile store are built at the reduced
+# configuration, whose smaller slot count shrinks their state and banks. Set
+# PA_PNR_REDUCED to 0 or 1 to override the default of a unit.
+PA_PNR_REDUCED_UNITS := pa_tile_dir_flat pa_tile_dir_half_flat pa_tile_store_flat
+PA_PNR_REDUCED       ?= $(if $(filter $(PA_PNR_UNIT),$(PA_PNR_REDUCED_UNITS)),1,0)
+ifeq ($(PA_PNR_REDUCED),1)
+  export VERILOG_DEFINES = -D PA_REDUCED
+endif
+
 # ============================================================================
 # Floorplan and placement
 # ============================================================================
@@ -23,6 +32,16 @@ export VERILOG_FILES += $(sort $(wildcard $(PA_ROOT)/syn/pnr/pa_*_flat.sv))
 # get a larger die.
 ifeq ($(PA_PNR_UNIT),pa_shared_flat)
   PA_PNR_UTILIZATION ?= 20
+endif
+
+# The AXI engine and the two debug units have 850 to 1,950 port bits on less
+# than 500 um2 of cells. Their dies are sized so that the pins fill about six
+# of every ten edge slots, as for the shared units at 20 %.
+ifneq ($(filter $(PA_PNR_UNIT),pa_axi_rd_flat pa_cache_dbg_flat),)
+  PA_PNR_UTILIZATION ?= 8
+endif
+ifeq ($(PA_PNR_UNIT),pa_dbg_route_flat)
+  PA_PNR_UTILIZATION ?= 12
 endif
 PA_PNR_UTILIZATION ?= 40
 
