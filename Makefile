@@ -23,10 +23,13 @@ export PYTHON JOBS VERILATOR_JOBS PA_COVERAGE
 # ============================================================================
 # Shipped builds
 # ============================================================================
-# One entry per line: file list, top module and optional parameter
-# overrides joined by '+'. lint and elab both run over every entry.
+# One entry per line: file list, top module, optional parameter overrides
+# joined by '+' and optional defines joined by '+'. lint and elab both run
+# over every entry. An entry with defines is read through a generated file
+# list that sets them ahead of its own.
 BUILDS := \
 	rtl/pa_lsr_top.f:pa_lsr_top \
+	rtl/pa_lsr_top.f:pa_lsr_top::PA_REDUCED \
 	rtl/pa_lib.f:pa_sync_pulse \
 	rtl/pa_lib.f:pa_async_fifo:DEPTH=512+WIDTH=122 \
 	rtl/pa_lib.f:pa_fifo:DEPTH=8+WIDTH=32 \
@@ -53,7 +56,7 @@ UNIT_FLAGS := --binary --timing --assert -Wno-fatal --timescale 1ps/1ps \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" $(COVERAGE_FLAGS)
 UNIT_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: all lint elab test coverage unit model occupancy content mutants synth formal pnr clean \
+.PHONY: all lint elab test coverage unit model occupancy content mutants synth gates formal pnr clean \
 	print-builds
 
 all: lint elab test
@@ -67,12 +70,16 @@ print-builds:
 lint:
 	@mkdir -p build/lint
 	@for entry in $(BUILDS); do \
-	  IFS=: read -r list top params <<< "$$entry"; \
+	  IFS=: read -r list top params defines <<< "$$entry"; \
 	  if [ ! -f "$$list" ]; then echo "lint: file list $$list is missing"; exit 1; fi; \
 	  vparams=""; sparams=""; \
 	  for p in $${params//+/ }; do vparams+=" -G$$p"; sparams+=" -G $$p"; done; \
-	  log=build/lint/$${top}$${params:+_$${params//[=+]/_}}; \
-	  echo "lint: $$list $$top $$params"; \
+	  log=build/lint/$${top}$${params:+_$${params//[=+]/_}}$${defines:+_$${defines//[=+]/_}}; \
+	  echo "lint: $$list $$top $$params $$defines"; \
+	  if [ -n "$$defines" ]; then \
+	    { for d in $${defines//+/ }; do echo "+define+$$d"; done; echo "-f $$list"; } > $$log.f; \
+	    list=$$log.f; \
+	  fi; \
 	  $(VERILATOR) --lint-only -Wall -f $$list --top-module $$top $$vparams > $$log.verilator.log 2>&1 \
 	    || { cat $$log.verilator.log; echo "lint: verilator failed on $$top"; exit 1; }; \
 	  $(SLANG) -q -Wextra -Werror -f $$list --top $$top $$sparams > $$log.slang.log 2>&1 \
@@ -86,11 +93,15 @@ lint:
 elab:
 	@mkdir -p build/elab
 	@for entry in $(BUILDS); do \
-	  IFS=: read -r list top params <<< "$$entry"; \
+	  IFS=: read -r list top params defines <<< "$$entry"; \
 	  if [ ! -f "$$list" ]; then echo "elab: file list $$list is missing"; exit 1; fi; \
-	  work=build/elab/$${top}$${params:+_$${params//[=+]/_}}; \
+	  work=build/elab/$${top}$${params:+_$${params//[=+]/_}}$${defines:+_$${defines//[=+]/_}}; \
 	  mkdir -p $$work; \
-	  echo "elab: $$list $$top $$params"; \
+	  echo "elab: $$list $$top $$params $$defines"; \
+	  if [ -n "$$defines" ]; then \
+	    { for d in $${defines//+/ }; do echo "+define+$$d"; done; echo "-f $$list"; } > $$work/files.f; \
+	    list=$$work/files.f; \
+	  fi; \
 	  ELAB_FILELIST=$$list ELAB_TOP=$$top ELAB_PARAMS=$$params ELAB_WORKDIR=$$work \
 	    $(YOSYS) -q -l $$work/yosys.log -c syn/elab.tcl > /dev/null 2>&1 \
 	    || { grep -E "ERROR|Warning" $$work/yosys.log || tail -20 $$work/yosys.log; \
@@ -120,27 +131,33 @@ coverage:
 
 # A unit test is dv/unit/NAME/tb.f with optional top.txt and args.txt. It
 # passes only if the simulator exits 0 and prints PASS. Its coverage data go
-# to PA_COVERAGE_FILE, which make test sets for each test.
+# to PA_COVERAGE_FILE, which make test sets for each test. RUN names one of
+# several runs of a testbench (at another SEED, for example) and gives it a
+# build and log folder of its own, build/unit/NAME_RUN, so that the runs can
+# go side by side. The simulator gets that folder as +unit_dir.
+RUN      ?=
+UNIT_DIR := build/unit/$(NAME)$(if $(RUN),_$(RUN))
+
 unit:
 	@if [ -z "$(NAME)" ]; then echo "unit: NAME is not set"; exit 1; fi
 	@if [ ! -f dv/unit/$(NAME)/tb.f ]; then echo "unit: dv/unit/$(NAME)/tb.f is missing"; exit 1; fi
-	@mkdir -p build/unit/$(NAME)
+	@mkdir -p $(UNIT_DIR)
 	@top=tb_$(NAME); \
 	if [ -f dv/unit/$(NAME)/top.txt ]; then top=$$(tr -d ' \n' < dv/unit/$(NAME)/top.txt); fi; \
 	args=""; \
 	if [ -f dv/unit/$(NAME)/args.txt ]; then args=$$(tr '\n' ' ' < dv/unit/$(NAME)/args.txt); fi; \
-	$(VERILATOR) $(UNIT_FLAGS) --Mdir build/unit/$(NAME) -o sim -f dv/unit/$(NAME)/tb.f \
-	  --top-module $$top > build/unit/$(NAME)/build.log 2>&1 \
-	  || { grep -E "%Error" build/unit/$(NAME)/build.log | head -20; \
+	$(VERILATOR) $(UNIT_FLAGS) --Mdir $(UNIT_DIR) -o sim -f dv/unit/$(NAME)/tb.f \
+	  --top-module $$top > $(UNIT_DIR)/build.log 2>&1 \
+	  || { grep -E "%Error" $(UNIT_DIR)/build.log | head -20; \
 	       echo "unit $(NAME): build failed"; exit 1; }; \
-	coverage=$${PA_COVERAGE_FILE:-build/unit/$(NAME)/coverage.dat}; \
+	coverage=$${PA_COVERAGE_FILE:-$(UNIT_DIR)/coverage.dat}; \
 	rm -f $$coverage; \
 	status=0; \
-	build/unit/$(NAME)/sim $(UNIT_RUN_FLAGS) +verilator+coverage+file+$$coverage $$args \
-	  > build/unit/$(NAME)/sim.log 2>&1 || status=$$?; \
-	grep -vE "^- " build/unit/$(NAME)/sim.log | tail -40; \
+	$(UNIT_DIR)/sim $(UNIT_RUN_FLAGS) +verilator+coverage+file+$$coverage +unit_dir=$(UNIT_DIR) $$args \
+	  > $(UNIT_DIR)/sim.log 2>&1 || status=$$?; \
+	grep -vE "^- " $(UNIT_DIR)/sim.log | tail -40; \
 	if [ $$status -ne 0 ]; then echo "unit $(NAME): simulator exited with $$status"; exit 1; fi; \
-	if ! grep -q PASS build/unit/$(NAME)/sim.log; then echo "unit $(NAME): no PASS line"; exit 1; fi
+	if ! grep -q PASS $(UNIT_DIR)/sim.log; then echo "unit $(NAME): no PASS line"; exit 1; fi
 
 # ============================================================================
 # Models
@@ -245,6 +262,16 @@ synth:
 	  read seconds peak < $$log.time; \
 	  echo "synth: $$top synthesized in $$seconds s with a peak of $$((peak / 1024)) MB"; \
 	done
+
+# ============================================================================
+# Gate-level tests
+# ============================================================================
+# Synthesizes pa_lsr_top in the reduced configuration with the settings of
+# make synth, then runs the reduced window case on the netlist in Verilator
+# and the reset test from X in Icarus. Not part of CI. GATES_MEM_LIMIT holds
+# the synthesis to that many bytes.
+gates:
+	@scripts/run_gates.sh
 
 # ============================================================================
 # Formal proofs

@@ -205,7 +205,7 @@ without synchronization, so they must be written only while DISP_EN is clear.
 They must satisfy the following rules, and the behaviour is undefined
 otherwise.
 
-* 4 <= DISP_HACT and DISP_HACT + 8 <= DISP_HTOT.
+* 4 <= DISP_HACT and DISP_HACT + 1 <= DISP_HTOT.
 * 32 <= DISP_VACT and DISP_VACT + 3 <= DISP_VTOT.
 * 1 <= LATCH_LEAD <= 2 x DISP_HTOT.
 
@@ -835,9 +835,12 @@ Every read is an INCR burst of 32-byte beats. Responses may return in any
 order across IDs and may interleave beat by beat, and the reads of one ID
 return in the order in which they were issued, as AXI requires. A tile,
 header, mesh or debug ID is never reused while a read with that ID is
-outstanding. Each layer has one ID of its own and keeps several reads in
-flight on it (section 10.1.2). m0_rready is high in every clock out of reset,
-because buffer space is reserved for every read before its address is sent.
+outstanding. A request that a client makes on such an ID before that read has
+delivered its last beat waits until it has, and the requests of other clients
+are granted in the meantime. Each layer has one ID of its own and keeps
+several reads in flight on it (section 10.1.2). m0_rready is high in every
+clock out of reset, because buffer space is reserved for every read before its
+address is sent.
 
 The ID pools and bursts are listed in the following table.
 
@@ -899,6 +902,24 @@ After an abort, the eye writes nothing into the output FIFO until its next
 flush, except a quad that was offered to the FIFO before the abort and not yet
 taken. That quad is still written, because an offer to the crossing is never
 withdrawn, and it carries the aborted frame's number. Every quad that was already in the compositor at the abort is dropped.
+
+An entry four frames old carries the current frame's number again. It is
+never shown, because it cannot stay in the FIFO that long. The eye writes a
+quad while its frame is current or, late, shortly after the next frame has
+started. From the frame start at which an entry becomes two frames old, that
+entry and every entry ahead of it belong to other frames. The display side
+then discards one of them in every display clock, whether the timing is
+running or stopped and whether the eye is enabled or not. A quad still
+offered from an aborted frame is written within a few clocks of that frame
+start, because the first discard makes room for it. Every such entry is
+therefore gone at most 530 display clocks after that frame start, and sooner
+when fewer entries are queued, because the eye writes at most DISP_HACT x
+DISP_VACT quads in a frame. Two frames of any legal timing last longer than
+that discarding, so the entry is gone before its number comes round. A reset
+of either domain empties the FIFO. A frame cut short by clearing DISP_EN can
+be shorter, so software must not start a frame less than 300 display clocks
+after the previous frame start. Faster restarts can bring an entry's number
+round while it waits, and the entry may then be shown in the new frame.
 
 13. Errors and Recovery
 =======================
@@ -1747,3 +1768,91 @@ ring_entry_across_ticket_wrap      fill ring keeps its own pointer
 flush_with_read_in_flight          flush waits for reads in flight
 stall_without_table_writeback      stall write-back of unused entries
 ================================== ===========================================
+
+18. Reduced Configuration
+=========================
+
+A reduced build of the block is selected at build time with the define
+PA_REDUCED. It has the same ports, register map and behaviour, with smaller
+caches and a narrower largest frame, so that its cache units can be laid out
+and its top can be simulated at gate level. A frame that fits the reduced
+build, as given below, behaves exactly as this specification states.
+
+18.1 Capacities
+---------------
+
+Every value that differs from the full-size build is listed in the following
+table. Register fields keep their full width.
+
+========================================= ==================== ====================
+Quantity                                  Full size            Reduced
+========================================= ==================== ====================
+Tile cache slots per eye                  1,024                128
+Sets per directory half (8 ways)          64                   8
+Set of tile (tx, ty) within its half      (floor(tx / 2) + ty) (floor(tx / 2) + ty)
+                                          mod 64               mod 8
+Slot number of way w of set s in half h   512 h + 8 s + w      64 h + 8 s + w
+Store bank depth                          512 words            64 words
+Fill tickets in flight                    at most 1,024        at most 128
+PREFETCHED cap (section 14.6)             384                  48
+PREFETCHED cap before the first demand    768                  96
+lookup of a frame
+Fill ring entries, tile reads in flight   48                   32
+Tile data IDs (section 11)                0 to 47              0 to 31
+Header cache lines                        128, 32 sets of 4    32, 8 sets of 4
+                                          ways                 ways
+Header cache set of a sector              floor(tx / 8) mod 32 floor(tx / 8) mod 8
+Layer FIFO per layer (section 10.1.2)     384 quads            192 quads
+Largest DISP_HACT                         1,023 quads          128 quads
+========================================= ==================== ====================
+
+In the reduced build AXI IDs 32 to 47 are never issued. The slot field of a
+DIRECTORY or TILE_STORE debug address uses its low 7 bits (bits 6:0 of the
+DIRECTORY address, bits 8:2 of the TILE_STORE address) and ignores the others,
+and the plane stays in bits 13:12. The line field of a HDR_CACHE debug address
+uses bits 4:0 and ignores bits 6:5, and the status select stays in bit 7.
+Directory entries keep the layout of section 14.4.
+
+The sample queue (512 quads) and the output FIFO (512 quads) keep their
+full-size depths, because they cover memory latency in time, and that does not
+shrink with the frame.
+
+18.2 Frames that fit
+--------------------
+
+The frames that fit the reduced build are given in the following table.
+
+========================= =====================================================
+Quantity                  Range
+========================= =====================================================
+Output width              16 to 512 pixels (DISP_HACT 4 to 128)
+Output height             as full size (DISP_VACT from 32, DISP_VACT + 3 <=
+                          DISP_VTOT)
+Source width and height   as full size (SRC_SIZE, multiples of 8 from 8 to
+                          4,096)
+Mesh cell width           8 pixels, the only value with 64 cw = 4 DISP_HACT
+                          and cw >= 8, so the mesh can be enabled only at
+                          DISP_HACT 128
+Mesh cell height          DISP_VACT / 64, as full size
+Visible layer row         at most 128 quads, so every row is one piece
+                          (section 10.1.3)
+========================= =====================================================
+
+The layer budget of section 10.1.2 applies unchanged.
+
+18.3 Envelope
+-------------
+
+The reduced build is specified not to underflow for an output window of
+256 x 256 pixels (DISP_HACT 64 and DISP_HTOT 65, the full-size ratio of
+display clocks to active quads) from a source of 256 x 256 pixels with roll up
+to 8 degrees, scale 0.8 to 1.3, all-raw tiles and AXI latency 150 ns to 1 us,
+with the mesh disabled and PREFETCH.LEAD 8. LEAD 8 is the smallest lead that
+gives 2,048 pixels on this line (section 14.8.3). At LEAD 4 the walk waits at
+every slice boundary only 1,024 pixels past the demand position, which is held
+until the slice's pose is latched, and a tile row first needed after the latch
+can arrive too late. At roll 10 degrees and scale 0.8 to 0.9 a set needs more
+than its 8 ways within the lead of 8 lines, and the PREFETCHED cap of 48 stops
+the walk short of it. Sections 16.3 and 16.4 give
+full-size figures and do not apply to the reduced build. A frame that fits
+but lies outside this envelope is still exact, and it can underflow.

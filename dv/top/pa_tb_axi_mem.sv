@@ -235,7 +235,8 @@ module pa_tb_axi_mem
     if (arlen > 8'd15) tb_error($sformatf("%s longer than 16 beats", ar_text()));
     if (int'(araddr[11:0]) + 32 * beats > 4096)
       tb_error($sformatf("%s crosses a 4 KB boundary", ar_text()));
-    if (arid >= ID_UNUSED_FIRST && arid <= ID_UNUSED_LAST)
+    if ((arid >= ID_UNUSED_FIRST && arid <= ID_UNUSED_LAST) ||
+        (client == CLIENT_TILE && arid > ID_TILE_LAST))
       tb_error($sformatf("%s uses an ID that is never issued", ar_text()));
     else if (client == CLIENT_LAYER) begin
       if (id_reads[arid] >= LAYER_READS_MAX)

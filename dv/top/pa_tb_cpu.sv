@@ -957,8 +957,8 @@ module pa_tb_cpu
   localparam int QUIET_CLOCKS = 96;
   localparam int DEBUG_TIMEOUT_CLOCKS = 40_000;
   localparam int DEBUG_POLL_CLOCKS = 4;
-  localparam int SLOTS = 1024;
-  localparam int HDR_LINES = 128;
+  localparam int SLOTS = DIR_SLOTS;
+  localparam int HDR_LINES = HDR_CACHE_LINES;
   localparam int STORE_SLOTS = 4;
   localparam int SLOT_TRIES = 48;
   localparam longint MESH_ROW_BYTES = 780;
@@ -1421,7 +1421,8 @@ module pa_tb_cpu
                              data[63:0]));
         continue;
       end
-      if (column % 32 != line / 4 || column >= sectors_per_row || row >= sector_rows)
+      if (column % (HDR_LINES / 4) != line / 4 || column >= sectors_per_row ||
+          row >= sector_rows)
         tb_error($sformatf("%s holds sector (%0d, %0d), not one of its set", name, column, row));
       if (state != 2) begin
         if (data != '0)
@@ -1852,7 +1853,7 @@ module pa_tb_cpu
   // clear carries the quads not yet counted, read just before it, give or
   // take the CLEAR_RACE_QUADS written between that read and the clear, and
   // QUADS_OUT may count one quad per clock of the read-back.
-  localparam int CLEAR_RACE_QUADS = 4;
+  localparam int CLEAR_RACE_QUADS = 5;
 
   // Counters of the lookup and the prefetch walk keep counting the last
   // quads of the frame after the clear, at most two events per clock

@@ -26,6 +26,17 @@ package pa_tb_pkg;
   localparam int ID_UNUSED_LAST = 62;
   localparam int LAYER_READS_MAX = 16;
 
+  // Capacities that differ in the reduced build
+`ifdef PA_REDUCED
+  localparam int ID_TILE_LAST = 31;
+  localparam int DIR_SLOTS = 128;
+  localparam int HDR_CACHE_LINES = 32;
+`else
+  localparam int ID_TILE_LAST = 47;
+  localparam int DIR_SLOTS = 1024;
+  localparam int HDR_CACHE_LINES = 128;
+`endif
+
   // Global registers
   localparam bit [15:0] REG_ID = 16'h0000;
   localparam bit [15:0] REG_VERSION = 16'h0004;

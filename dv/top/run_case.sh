@@ -79,6 +79,11 @@ if [ "${PA_COVERAGE:-1}" != 0 ]; then
   coverage=(--coverage-line --coverage-user dv/coverage/pa_coverage.vlt)
 fi
 
+# PA_TOP_DEFINES selects a build configuration, for example
+# "+define+PA_REDUCED". Such a model needs a PA_TOP_BUILD folder of its own,
+# because the folder is shared by every case that runs on its model.
+read -r -a defines <<< "${PA_TOP_DEFINES:-}"
+
 # PA_TOP_PREBUILT=1 runs the model already in the build folder as it is, so
 # that long runs started side by side are not rebuilt under each other.
 # Verilator skips identical inputs, so only a source change rebuilds. The
@@ -89,14 +94,17 @@ fi
 # minutes at -O1.
 if [ "${PA_TOP_PREBUILT:-0}" = 1 ]; then
   [ -x "$obj/tb_top" ] || fail "no prebuilt model in $obj"
+  [ "$(cat "$obj/defines.txt" 2> /dev/null)" = "${defines[*]}" ] ||
+    fail "model in $obj was not built with defines '${defines[*]}'"
 else
 (
   flock 9 || exit 1
   verilator --binary --timing --assert -Wno-fatal \
     --x-assign unique --x-initial unique --timescale 1ps/1ps \
-    --top-module tb_top -f "$file_list" "${extra[@]}" "${coverage[@]}" \
+    --top-module tb_top "${defines[@]}" -f "$file_list" "${extra[@]}" "${coverage[@]}" \
     --Mdir "$obj" -o tb_top -j "$build_jobs" --build-jobs "$build_jobs" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
-    > "$build/build.log" 2>&1
+    > "$build/build.log" 2>&1 &&
+    echo "${defines[*]}" > "$obj/defines.txt"
 ) 9> "$build/build.lock" || fail "build, see $build/build.log"
 fi
 
