@@ -22,7 +22,9 @@ case_dir=$build/cases/$case_name
 out_dir=$build/out/$case_name
 file_list=${PA_TOP_FILELIST:-dv/top/top.f}
 sim_timeout=${PA_TOP_TIMEOUT:-3600}
-build_jobs=${PA_TOP_BUILD_JOBS:-$(nproc)}
+# Each compile job of the model takes about 1 GB, and make test builds the
+# full-size and the reduced model side by side, so the jobs stop at 4.
+build_jobs=${PA_TOP_BUILD_JOBS:-$(($(nproc) < 4 ? $(nproc) : 4))}
 
 fail() {
   echo "top-$case_name: FAIL $*"
