@@ -13,7 +13,8 @@ The architecture was reviewed before design work by reading concrete cases
 through it. A second reading of the architecture and the requirements added
 the findings R2-1 and R2-2, and a reading of the later changes (dropped
 prefetches offered again, layer reads limited by bytes, the capacity limit
-of a lens mesh) added DR-16 to DR-19. Each finding below has its failing case, its
+of a lens mesh) added DR-16 to DR-19. The proofs, the unit tests and the reduced build
+added DR-20 to DR-22. Each finding below has its failing case, its
 severity, the fix that the design carries and the test or run that covers it.
 Test names are entries of dv/tests.list. A cover that does not exist yet is
 marked "not yet", and the known-issues list gives the reason.
@@ -99,4 +100,19 @@ DR-19 The retry buffer outlives the frame, low      The buffer is emptied at the
       the abort and a restart of the walk,          an abort, a restart and a skip, and  at frame end, at an abort and at a
       so an old tile holds a way for a              reports of lookups made before such  pose commit), checker assertion of no
       whole frame                                   a move are ignored                   retry across a flush or restart
+DR-20 Display restarts sooner than a frame medium   A frame start at least 300 display   unit-out_fifo (number come round with 256
+      bring the 2-bit frame number of an            clocks after the previous one is a   or more quads queued), wrap_short task of
+      entry still queued in the output              rule for software (interface         the output FIFO harness (run by hand)
+      FIFO round, and the entry is shown            specification, section 12). Static
+      in the new frame                              legal timing never reaches the case
+DR-21 A client presents an AXI ID whose    low      The request waits until that read    make formal (fill_busy), unit-axi_fill
+      read is still outstanding, so two             has delivered its last beat, and     (busy-tag phase)
+      reads of one tile or header ID could          other clients are granted meanwhile
+      be in flight                                  (section 11)
+DR-22 On a short line the walk, held       low      None in the walk. The minimum lead   top-counters_reduced
+      PREFETCH.LEAD lines past a demand             holds only when LEAD 4 DISP_HACT >=
+      position that waits for a slice               2,048 (section 14.8.3), and the
+      latch, leads by less than 2,048               reduced envelope uses LEAD 8
+      pixels, and a tile row needed after           (section 18.3)
+      the latch arrives late
 ===== ==================================== ======== ==================================== ==========================================

@@ -41,16 +41,12 @@ K-3   Cache lookup rate below one quad per clock   unit-cache_rate: 0.987 quads 
       at the geometry limit                        and 0.933 cold at 2 texels across and 0.67
                                                    down, because line starts need up to 12
                                                    directory lookups. Listed as known failing
-K-4   AXI port below one beat per clock at the     unit-axi_fill: 0.827 R beats per clock at
-      worst latency                                150 ns to 1 us (0.856 before the layer
-                                                   change altered the test's random traffic).
-                                                   The fill ring releases in ticket order, so
-                                                   finished tiles wait behind a slow head read
-K-5   Tile ID check of unit-axi_fill depends on    unit-axi_fill checks that all 48 tile IDs
-      the seed                                     are in flight at once. It reaches 48 at the
-                                                   default seed but only 42 at seeds 2 and 3,
-                                                   so the check is not a property of every
-                                                   seed
+K-4   AXI port below one beat per clock at the     unit-axi_fill: 0.828, 0.830 and 0.826 R
+      worst latency                                beats per clock at 150 ns to 1 us at seeds
+                                                   1, 2 and 3 (0.997 to 0.999 at 150 to 310
+                                                   ns). The fill ring releases in ticket
+                                                   order, so finished tiles wait behind a slow
+                                                   head read
 K-6   Set occupancy above the ways                 make occupancy fails: up to 10 live tiles
                                                    in one set of 8 ways with the identity mesh
                                                    (roll -9 to -6 degrees, scale 0.8 to 1.0).
@@ -58,31 +54,25 @@ K-6   Set occupancy above the ways                 make occupancy fails: up to 1
                                                    amplification at 1.004 to 1.079 (make
                                                    release), but a crowded set still costs
                                                    refetches
-K-7   Synthesis of the final tree, layout and      make synth ran on the tree before the
-      gate-level test                              directory split, the prefetch retry and the
-                                                   layer reads per ID (pa_tile_dir,
-                                                   pa_scan_ahead, pa_layer_fetch and pa_axi_rd
-                                                   changed since). Those units were not
-                                                   synthesized again, because one eye takes
-                                                   2.7 hours. The whole top is not synthesized
-                                                   (one eye and the shared units apart). make
-                                                   pnr completed pa_frame_ctrl and pa_counters
-                                                   clean. pa_shared_flat and pa_hdr_cache
-                                                   passed global route on their second attempt
-                                                   and then ran out of the 9 GB memory cap in
-                                                   detailed route, after thousands of hold
-                                                   buffers at RAM inputs driven straight from
-                                                   ports, whose minimum input delay does not
-                                                   include the launching clock's tree delay.
-                                                   pa_fill_ring did not finish, and
-                                                   pa_mesh_fetch and pa_out_fifo were not run.
-                                                   Units
-                                                   above 40,000 cells (coordinate generator,
-                                                   directory, decoder, compositor, sampler and
-                                                   others) are not laid out, because the RTL
-                                                   has no size parameters for reduced layouts.
-                                                   The gate-level test of a synthesized
-                                                   netlist does not exist for the same reason
+K-7   Layout of most units and the gate-level test make synth of the full-size logic passed
+                                                   with no negative slack (one eye and the
+                                                   shared units apart, the whole top not
+                                                   synthesized). make pnr has laid out
+                                                   pa_hdr_cache clean with the constraints
+                                                   that carry the launching clock latency, and
+                                                   pa_counters and pa_frame_ctrl with the
+                                                   earlier constraints. The other 26 unit and
+                                                   sub-unit wrappers have not been laid out,
+                                                   because each past 20,000 cells takes one to
+                                                   three hours alone, and pa_shared_flat
+                                                   missed twice under the earlier constraints.
+                                                   The reduced top has not been synthesized,
+                                                   so make gates has not run its window case
+                                                   or its reset test on it. Its scripts and
+                                                   the reset test from X ran only on a netlist
+                                                   of the shared units (19,999 checks in
+                                                   Icarus, no unknown output, and 13,958
+                                                   failures with the resets withheld)
 K-8   Retry buffer overflows at full size          release_accuracy (final tree): eye 0
                                                    retried 5,267 dropped prefetches and
                                                    discarded 4,539 reports from a full buffer,
@@ -138,40 +128,107 @@ K-14  Murphi models cut down                       Both models keep one set, bec
                                                    27 minutes. The pipeline model leaves out
                                                    the drop report, which writes no directory
                                                    state
-K-15  Directory write-back forwarding seen only by No unit test places a recent-table
-      the checker                                  write-back in the same clock as a
-                                                   prefetch's read stage. That path is checked only by the
-                                                   directory checker in runs that happen to
-                                                   reach it
 K-16  Amplification at the lens limit              make release, release_lens_limit (tree
                                                    before the prefetch retry): eye 1 (roll
                                                    -10, scale 1.3, 5.75 pixels) read 1.147,
                                                    1.150 and 1.149 times its footprint, at the
                                                    target of 1.15
-K-17  Formal proofs bounded or at reduced sizes    make formal proves the output FIFO (4
-                                                   entries) and the fill path (ring of 3, tile
-                                                   IDs 0 to 2) unbounded. The sample path
-                                                   (queue of 2, tickets 2) is proved for order
-                                                   to depth 20 and for its bound of 36 clocks
-                                                   to depth 48, and the directory (one half, 2
-                                                   sets of 8 ways, because the read stage's
-                                                   pin tree fixes 8 ways) to depth 30, where
-                                                   the first replacement of a valid tile falls
-                                                   at clock 21. abc pdr did not finish on
-                                                   these two within 10 minutes. The output
-                                                   FIFO proof leaves out an entry four frames
-                                                   old whose 2-bit frame number has come
-                                                   round. A read engine that ignores its own
-                                                   busy-ID table is not caught, because the
-                                                   ring and header cache never reuse a tag
-                                                   early
-K-18  CI time on 2 cores                           The final test command, with make coverage,
-                                                   took 1,059 s from a clean clone on 8 cores
-                                                   with other runs beside it, within the 30
-                                                   minutes that CI aims at. On 2 cores it was
-                                                   measured only before make coverage joined
-                                                   it (make coverage itself takes about 2 s on
-                                                   the same data files): 2,994 s pinned to 2
-                                                   cores of a loaded machine, within the 90
-                                                   minutes allowed
+K-17  Formal proofs bounded, at reduced sizes or   make formal proves the output FIFO (4
+      by argument                                  entries), the fill path (ring of 3), the
+                                                   busy-ID rule (every ID pool at full size),
+                                                   the directory (one half, 2 sets of 8 ways)
+                                                   and the sample order (queue of 2)
+                                                   unbounded. The sample bound of 34 clocks is
+                                                   proved to depth 44 only, which follows
+                                                   quads picked in about the first 7 clocks to
+                                                   their end, because abc pdr and k-induction
+                                                   did not close it. The output FIFO proof
+                                                   names frames by their 2-bit number, because
+                                                   its frames may be one clock long. The wrap
+                                                   of that number is covered by the argument
+                                                   of the interface specification (section
+                                                   12), by unit-out_fifo and by the epoch form
+                                                   of the checker in simulation, and abc pdr
+                                                   did not converge on the epoch form. The
+                                                   limit of 16 reads in flight per layer ID is
+                                                   checked by simulation assertions only,
+                                                   because abc pdr did not finish it within
+                                                   140 s. The sample-path checker judges its
+                                                   environment by the sampler's own completed
+                                                   count, so a sampler that loses ticket
+                                                   completions switches the check off instead
+                                                   of failing it. A proof that abc pdr fails
+                                                   can end as ERROR rather than FAIL, because
+                                                   yosys-witness cannot convert its
+                                                   counterexample, and it still fails make
+                                                   formal
+K-18  CI time above its aim                        The test command from a clean clone, pinned
+                                                   to 2 cores of a machine that also ran a
+                                                   synthesis, a layout and a second CI run,
+                                                   passed in 4,407 s (make test 3,370 s wall
+                                                   over 61 tests, make mutants 954 s, no proof
+                                                   above 97 s), within the 90 minutes allowed
+                                                   but above the 30 minutes that CI aims at.
+                                                   On 8 cores with a second make test beside
+                                                   it the command passed in 2,498 s, with no
+                                                   proof above 117 s.
+K-19  Output FIFO entry shown after rapid display  A DISP_EN restart sooner than 300 display
+      restarts                                     clocks after the previous frame start can
+                                                   bring the 2-bit number of an entry still
+                                                   waiting in the output FIFO round to the
+                                                   current frame's number, and the entry is
+                                                   then shown. The interface specification
+                                                   (section 12) makes this a rule for
+                                                   software. The wrap_short task of the output
+                                                   FIFO harness shows the case with frames of
+                                                   2 display clocks, and make formal does not
+                                                   run it
+K-20  Prefetch lead at slice boundaries on short   The walk stays PREFETCH.LEAD lines past the
+      lines                                        demand position, which is held at each
+                                                   slice boundary until the slice's pose is
+                                                   latched. On lines shorter than 2,048 / LEAD
+                                                   pixels the lead there falls below 2,048
+                                                   pixels, and a tile row first needed after
+                                                   the latch can arrive late. The reduced
+                                                   window at LEAD 4 (256-pixel lines)
+                                                   underflowed at roll 4 and scale 0.8 (top-
+                                                   counters_reduced before its lead was set to
+                                                   8). Full-size lines give 12,288 pixels at
+                                                   LEAD 4, and the reduced envelope of the
+                                                   specification (section 18.3) uses LEAD 8
+K-21  Reduced envelope narrower than full size     At LEAD 8 the reduced window underflows at
+                                                   roll 10 degrees and scale 0.8 to 0.9 (seeds
+                                                   181 and 977, first underflow at lines 41 to
+                                                   49), because a set needs more than its 8
+                                                   ways within 8 lines and the PREFETCHED cap
+                                                   of 48 stops the walk. The specification
+                                                   states the reduced envelope as roll up to 8
+                                                   degrees. top-counters_reduced (roll 8 and
+                                                   -8 at scale 0.8 and 1.3 on raw tiles, and
+                                                   roll -7 and 4 on mixed tiles) passes
+K-22  Unit layouts that leave logic out or pass    The sampler's window assembly (75,531
+      40,000 cells                                 cells), the lookup outside its window stage
+                                                   (about 66,300), the mesh walk's own logic
+                                                   (24,600), the scan-ahead walk and probe
+                                                   FIFO (about 19,700), the directory's fill-
+                                                   request merge (about 2,300) and the
+                                                   coordinate generator's delay lines, sums
+                                                   and output FIFO sit in the bodies of split
+                                                   units, not in submodules, so no unit layout
+                                                   covers them. The decoder (83,869 cells),
+                                                   compositor (53,598), mesh lane (53,553),
+                                                   probe box (45,654) and directory half
+                                                   (44,306 at the reduced size) are single
+                                                   modules or near the limit and are laid out
+                                                   whole. The reduced directory (90,906 cells)
+                                                   is laid out as one of its halves. Cell
+                                                   counts are from the flow's synthesis step
+                                                   of each wrapper
+K-23  Counter latency not specified                The interface specification (section 4.2.4)
+                                                   gives no latency from an event to the count
+                                                   that a read returns, so the top-level
+                                                   checks allow 5 quads between a QUADS_OUT
+                                                   read and the CNT_CLEAR write after it, a
+                                                   figure taken from the clocks of the two APB
+                                                   accesses
 ===== ============================================ ===========================================

@@ -391,9 +391,9 @@ refuses header reads, which unit-hdr_cache does in a directed scenario.
 4.1 Line and branch coverage
 ----------------------------
 
-``make coverage`` after a full ``make test`` of 57 tests from a clean clone
-(56 passed, and unit-cache_rate failed as listed in the known issues and still
-wrote its data) read 54 data files. It reported 100.0 % of the line points
+``make coverage`` after a full ``make test`` of 61 tests from a clean clone
+(60 passed, and unit-cache_rate failed as listed in the known issues and still
+wrote its data) read 57 data files. It reported 100.0 % of the line points
 (1,420 of 1,420) and 99.7 % of the branch points (1,063 of 1,066) of rtl/
 after the exclusions of dv/coverage/exclusions.txt.
 
@@ -410,6 +410,6 @@ rtl/pa_regs_eye.sv       87 of 87       57 of 58       DITHER value 3 made activ
 4.2 Cover points
 ----------------
 
-The same run hit every one of the 86 cover points listed in section 3. The
+The same run hit every one of the 93 cover points listed in section 3. The
 hit counts and the tests that hit each point are printed by
 ``make coverage``.

@@ -70,6 +70,11 @@ The block as built has the following features.
 - Performance and error counters that count every event in its own clock,
   and a debug window onto memory, the tile store, the directory and the
   header cache.
+- A reduced build, selected by the define PA_REDUCED, with a 128-tile cache
+  per eye, 32 tile reads in flight, a 32-sector header cache, 192-quad layer
+  FIFOs and lines of up to 512 pixels, for unit layouts and the gate-level
+  test. Ports, registers and behaviour are those of the full size, and the
+  specification gives its values, the frames that fit and its envelope.
 
 - A lens mesh with lateral chromatic correction is supported up to a
   vertical red-to-blue separation of 5.75 source pixels at the top and bottom
@@ -124,14 +129,21 @@ The results are listed in the following table.
 | Decoder rate, raw and incompressible base-plus-residual tiles | 8.00 clocks per tile | 8 or better | unit-decomp |
 | Cache rate at roll 10 degrees, scale 0.8 | 1.000 quads per clock | 1 | unit-cache_rate |
 | Cache rate at 2 texels across, 0.67 down | 0.987 warm, 0.933 cold | 1 | unit-cache_rate (known failing) |
-| AXI R beats per clock, 48 tile reads in flight | 0.827 at 150 ns to 1 us | 1 | unit-axi_fill |
+| AXI R beats per clock at 150 ns to 1 us, seeds 1, 2 and 3 | 0.828, 0.830, 0.826 (0.997 to 0.999 at 150 to 310 ns) | 1 | unit-axi_fill, unit-axi_fill_seed2, unit-axi_fill_seed3 |
+| Tile reads in flight, directed phase behind a full request queue at long latency | 48 at each of seeds 1, 2 and 3 | 48 | unit-axi_fill, unit-axi_fill_seed2, unit-axi_fill_seed3 |
+| A client presents a tile, header, mesh or debug ID whose read is outstanding | the request waits for the last beat, other clients are granted (65 to 90 held requests per seed) | as specified | unit-axi_fill |
+| Recent-table write-back in the select clock of a prefetch and of a demand lookup of that set, same way and other way | 4 cases pass, each cover point hit; with the forward removed in a copy, 3 of the 4 fail on their outcome and the directory checker fails | as specified | unit-cache (writeback_select) |
+| Output FIFO entry whose 2-bit frame number has come round, 256 or more quads queued across four quick display restarts | the frame underflows at its first quad, the next frames stream clean | as specified | unit-out_fifo |
+| Reduced build (PA_REDUCED), 256 x 256 window at 64 of 65 clocks, PREFETCH.LEAD 8, roll 8 and -8 at scale 0.8 and 1.3 on raw tiles, roll -7 and 4 on mixed tiles, two frames | every frame bit-exact, no underflow, counters and debug reads as expected | no underflow | top-counters_reduced |
 | Reference model against SciPy map_coordinates (order 1) | 100.0 % identical on 24 random 64 x 64 homographies | within 1 LSB | model-selftest |
 | Cache protocol models (pipeline model with 2 queued quads) | no error, 649,118 and 3,724,963 states | no error | make model |
-| Line and branch points of rtl/ over make test, and the cover points of the test plan | 100.0 % of lines (1,420 of 1,420), 99.7 % of branches (1,063 of 1,066), 86 of 86 cover points hit | 90 %, 90 %, every point | make coverage |
-| Output FIFO never delivers an entry of another frame after it resynchronizes (4 entries, both resets at any time) | proved unbounded (abc pdr) | proof | make formal |
+| Line and branch points of rtl/ over make test, and the cover points of the test plan | 100.0 % of lines (1,420 of 1,420), 99.7 % of branches (1,063 of 1,066), 93 of 93 cover points hit | 90 %, 90 %, every point | make coverage |
+| Output FIFO never delivers an entry of another frame after it resynchronizes (4 entries, both resets at any time) | proved unbounded for the 2-bit frame number (abc pdr); the wrap of the number by the argument of the specification (section 12), unit-out_fifo and the checker in simulation | proof | make formal |
 | Every issued tile read returns exactly once, tickets complete once and in order (ring of 3, tile IDs 0 to 2, any AXI order across IDs) | proved unbounded (abc pdr) | proof | make formal |
-| Every queued sample served in order within 36 clocks (queue of 2, fills within 3 clocks, compositor ready every 2nd clock) | order proved to depth 20, bound to depth 48 (bounded) | proof | make formal |
-| Directory never chooses a pinned, held or pending way as victim (one half, 2 sets of 8 ways) | proved to depth 30 (bounded) | proof | make formal |
+| No tile, header, mesh or debug ID is issued while a read on it is outstanding, whatever tags the clients present (every ID pool at full size) | proved unbounded (abc pdr) | proof | make formal |
+| Every queued sample served in order within 34 clocks (queue of 2, 2 tickets, fills within 2 clocks, compositor ready every 2nd clock) | order proved unbounded (k-induction); bound proved to depth 44 (bounded) | proof | make formal |
+| Directory never chooses a pinned, held or pending way as victim (one half, 2 sets of 8 ways) | proved unbounded (k-induction with three invariants) | proof | make formal |
+| Time of each proof in a clean-clone CI run pinned to 2 cores beside make test | 97 s or less (out_fifo 97 s, fill_busy 85 s, tile_dir_reach 71 s, tile_dir 41 s), against a limit of 420 s | a third of the limit | make formal |
 | Live tiles per 8-way set over roll -10 to +10, scale 0.8 to 1.3, identity mesh | 10 | 8 ways | make occupancy (fails) |
 | Full size, three frames, both eyes, all raw, steady head motion, roll 0, +10 and -10 with scale 0.8 (eye 0) and 1.3 (eye 1), PREFETCH.LEAD 4 | no underflow in any frame; amplification per frame 1.004 / 1.005 at roll 0, 1.011 to 1.013 / 1.007 at +10, 1.046 to 1.051 / 1.007 at -10 (eye 0 / eye 1); smallest lead 2.13 lines (6,543 pixels) | no underflow, at most 1.15 | make release (release_roll0, release_roll_plus10, release_roll_minus10) |
 | Full-width band of 512 lines at roll -10 and +10, scale 0.8, two frames, tree before the prefetch retry | no underflow; amplification 1.069 (eye 0), 1.015 (eye 1) | at most 1.15 | make release (release_band) |
@@ -140,11 +152,87 @@ The results are listed in the following table.
 | Full size, three frames, roll 0 scale 1.0, lens mesh at the limit (eye 0) and at 8 pixels (eye 1) | eye 0 no underflow, amplification 1.027 to 1.044; eye 1 underflows in every frame | no underflow within the limit | make release (release_lens_roll0) |
 | Full size, three frames, lens mesh of 15 pixels between red and blue | one underflow per eye in every frame (beyond the limit) | reported | make release (release_lens) |
 | Live tiles of the fuller cache half with a lens mesh, roll -10 to +10, scale 0.8 to 1.3, lead 4 | 510 of 512 at 5.75 pixels (roll 0, scale 1.0), 522 at 6.00 | 512 | make occupancy |
-| One eye (pa_eye_flat), ASAP7 slow corner, before placement, data pins only, tree before the directory split, prefetch retry and layer reads per ID | 1,578,962 cells, 181,864 flops, 175 macros, 377,573 um2; setup slack +242.8 ps at 320 MHz and +2,605.0 ps at 232 MHz, hold +47.9 ps; largest units directory 523,020 cells, coordinate generator 470,042 | no negative slack | make synth |
-| Shared units (pa_shared_flat: registers and display timing) | 29,451 cells, 5,807 flops, 4,223 um2; setup slack +716.6 ps and +2,905.5 ps | no negative slack | make synth |
-| Layout of pa_frame_ctrl, whole, ASAP7, WC and BC | 340 cells, 39.6 um2, 384 nets routed, 0 unrouted, 0 DRC violations; core setup +760.8 ps (WC) and +1,034.3 ps (BC), hold +49.0 ps and +56.0 ps | routed, no violation, no negative slack | make pnr |
-| Layout of pa_counters, whole (32 counters), ASAP7, WC and BC | 8,032 cells, 1,140.1 um2, 8,110 nets routed, 0 unrouted, 0 DRC violations; core setup +1,428.9 ps (WC) and +1,820.9 ps (BC), hold +30.7 ps and +32.5 ps | routed, no violation, no negative slack | make pnr |
-| Layout of pa_shared_flat and pa_hdr_cache, whole, two attempts each | global route clean on the second attempt, detailed route stopped by the 9 GB memory cap; slack after global route +70.1 ps and +308.4 ps setup (WC), +10.4 ps and +10.3 ps hold (BC) | routed, no violation, no negative slack | make pnr (missed) |
+| One eye (pa_eye_flat), ASAP7 slow corner, before placement, data pins only, full size | 1,589,609 cells, 184,544 flops, 166 macros, 376,789 um2; setup slack +147.6 ps at 320 MHz and +2,605.0 ps at 232 MHz, hold +47.9 ps and +52.3 ps; 9,352 s, peak 4.1 GB | no negative slack | make synth |
+| Shared units (pa_shared_flat: registers and display timing) | 29,456 cells, 5,807 flops, 4,223 um2; setup slack +725.1 ps and +2,905.5 ps, hold +64.8 ps and +52.3 ps | no negative slack | make synth |
+
+## Synthesis
+
+One eye and the shared units were synthesized apart by `make synth` on the
+ASAP7 slow corner (tree e8bc8b8, whose full-size logic the later reduced
+build leaves unchanged). The units of one eye are listed in the following
+table. The report gives the worst slack per clock, not per unit. The 20
+worst core paths run from the slice-latch input into the directory's read
+stage with +147.6 ps, and no path fails.
+
+| Unit | Cells | Flops | Macros | Area (um2) |
+|---|---|---|---|---|
+| Directory (pa_tile_dir) | 522,345 | 82,294 | 0 | 71,478 |
+| Coordinate generator (pa_coord_gen) | 469,731 | 43,415 | 11 | 67,035 |
+| Sampler (pa_sampler) | 128,092 | 5,970 | 0 | 14,470 |
+| Scan-ahead generator (pa_scan_ahead) | 88,498 | 12,137 | 4 | 13,359 |
+| Lookup (pa_tile_lookup) | 85,095 | 9,609 | 8 | 12,857 |
+| Decoder (pa_decomp) | 84,268 | 6,223 | 0 | 10,107 |
+| Tile store (pa_tile_store) | 59,459 | 4,957 | 48 | 140,793 |
+| Compositor (pa_compositor) | 53,168 | 5,745 | 0 | 7,124 |
+| Header cache (pa_hdr_cache) | 26,887 | 3,640 | 4 | 4,660 |
+| Layer fetch (pa_layer_fetch) | 19,207 | 3,029 | 27 | 10,208 |
+| Mesh fetch (pa_mesh_fetch) | 14,904 | 2,274 | 12 | 5,217 |
+| Sample queue (pa_sample_queue) | 12,081 | 1,452 | 32 | 10,418 |
+| Fill ring (pa_fill_ring) | 8,713 | 1,483 | 12 | 4,559 |
+| Counters (pa_counters) | 6,084 | 932 | 0 | 854 |
+| AXI read engine (pa_axi_rd) | 4,002 | 454 | 0 | 477 |
+| Output FIFO (pa_out_fifo) | 3,390 | 624 | 8 | 2,728 |
+| Debug route (pa_dbg_route) | 2,415 | 258 | 0 | 315 |
+| Cache debug (pa_cache_dbg) | 943 | 19 | 0 | 93 |
+| Frame controller (pa_frame_ctrl) | 308 | 29 | 0 | 37 |
+| One eye in all | 1,589,609 | 184,544 | 166 | 376,789 |
+| Registers (pa_regs) | 27,900 | 5,551 | 0 | 3,998 |
+| Display timing (pa_disp_timing) | 1,542 | 256 | 0 | 224 |
+
+## Layout
+
+`make pnr` lays out each unit through its wrapper in syn/pnr from one
+configuration and the synthesis constraints, at the WC and BC corners,
+320 MHz and 232 MHz. The minimum input delays carry 150 ps of the launching
+clock tree, so hold repair buffers only paths that are short inside a unit.
+The units are listed in the following table, with the cell counts of the
+flow's synthesis step where no layout has run. Units shown as not run wait
+for their own layout runs, which take one to three hours each past 20,000
+cells.
+
+| Unit | Size | Cells | Result |
+|---|---|---|---|
+| pa_hdr_cache_flat | whole | 26,222 | 4,674.4 um2, 26,969 nets routed and 0 unrouted, 0 DRC violations; setup +321.9 / +820.1 ps, hold +26.8 / +16.7 ps (WC / BC) |
+| pa_counters_flat | whole, earlier constraints | 8,032 | 1,140.1 um2, 8,110 nets routed and 0 unrouted, 0 DRC violations; setup +1,428.9 / +1,820.9 ps, hold +30.7 / +32.5 ps (WC / BC) |
+| pa_frame_ctrl_flat | whole, earlier constraints | 340 | 39.6 um2, 384 nets routed and 0 unrouted, 0 DRC violations; setup +760.8 / +1,034.3 ps, hold +49.0 / +56.0 ps (WC / BC) |
+| pa_shared_flat | whole | 29,456 | Not run with these constraints. Two earlier attempts ran out of a 9 GB cap in detailed route |
+| pa_decomp_flat | whole | 83,869 | Not run |
+| pa_compositor_flat | whole | 53,598 | Not run |
+| pa_mesh_lane_flat | one mesh lane of the coordinate generator | 53,553 | Not run |
+| pa_scan_box_flat | probe box of the scan-ahead generator | 45,654 | Not run |
+| pa_tile_dir_half_flat | one directory half, reduced build | 44,306 | Not run |
+| pa_hom_eval_flat | homography of the coordinate generator | 33,590 | Not run |
+| pa_persp_div_flat | one divider lane | 24,182 | Not run |
+| pa_scan_issue_flat | request filter of the scan-ahead generator | 23,937 | Not run |
+| pa_tile_store_flat | reduced build | 23,299 | Not run |
+| pa_layer_fetch_flat | whole | 19,490 | Not run |
+| pa_tile_window_flat | window stage of the lookup | 18,494 | Not run |
+| pa_mesh_fetch_flat | whole | 15,123 | Not run |
+| pa_sample_queue_flat | whole | 12,097 | Not run |
+| pa_nsplit_flat | one split by N | 9,227 | Not run |
+| pa_fill_ring_flat | whole | 8,752 | Not run |
+| pa_mesh_split_flat | one split of the mesh walk | 8,043 | Not run |
+| pa_recip_flat | one reciprocal | 4,522 | Not run |
+| pa_bilinear_flat | one bilinear filter of the sampler | 4,212 | Not run |
+| pa_axi_rd_flat | whole | 3,959 | Not run |
+| pa_out_fifo_flat | whole | 3,412 | Not run |
+| pa_dbg_route_flat | whole | 2,415 | Not run |
+| pa_cache_dbg_flat | whole | 943 | Not run |
+
+The sampler's window assembly, the lookup outside its window stage, the
+walks of the mesh and the scan-ahead generator and the coordinate
+generator's own pipeline have no layout of their own (known issues K-22).
+The gate-level test of make gates has not run on the reduced top.
 
 ## Repository
 
@@ -172,8 +260,8 @@ make lint test coverage mutants
 Elaboration runs beside the other targets because it takes a few minutes on
 one core and shares nothing with them. Every Verilator build goes through
 ccache when it is installed. `make test` builds the top-level model once as
-its own step, runs unit tests meanwhile and then starts the longest tests
-first. Top-level cases that need no full frame run a 256-line window or one
+its own step, and the reduced model (PA_REDUCED) beside it for one window
+case, runs unit tests meanwhile and then starts the longest tests first. Top-level cases that need no full frame run a 256-line window or one
 or two frames, and each says why in its file. `make test` prints the elapsed
 and CPU seconds of every test at the end and writes them to
 build/test/times.tsv. The test models carry line, branch and cover-point
@@ -193,8 +281,8 @@ The CI times are listed in the following table.
 
 | Run | Time | Tree |
 |---|---|---|
-| .ci/run from a clean clone on 8 cores, all six checks | 1,059 s (make test 787 s wall and 4,386 CPU seconds, 56 passed and 1 known failing; make coverage and make formal passed; make mutants 258 s) | the tree of this README's tests |
-| .ci/run of lint, test, mutants and elab, pinned to 2 cores of a loaded machine | 2,994 s (make test 2,453 s wall and 3,814 CPU seconds, 56 passed and 1 known failing; make mutants 520 s) | the tree before make coverage joined the test command, with the same tests and models |
+| .ci/run from a clean clone pinned to 2 cores, all six checks, with a synthesis, a layout and at its end a second CI run on the same machine | 4,407 s (make test 3,370 s wall and 6,062 CPU seconds, 60 passed and 1 known failing; make coverage and make formal passed, no proof above 97 s; make mutants 954 s) | 303bf04 |
+| .ci/run from a clean clone on 8 cores with a second make test beside it | 2,498 s (make test 2,087 s wall, 60 passed and 1 known failing, beside a second make test of 2,078 s; make coverage and make formal passed, no proof above 117 s; make mutants 376 s) | 445f979 |
 
 `make model` runs the Murphi models of the tile cache protocol,
 `make occupancy` the set-occupancy check, `make content` regenerates the
@@ -204,6 +292,12 @@ per run, `make synth` synthesizes one eye and the shared units
 separately on ASAP7 (OpenROAD flow, slang front end, -noabc, the platform's
 RAM macros) and times them at the slow corner, and `make pnr` lays out the
 units of syn/pnr at the slow and fast corners and checks the flow's reports.
-These run outside CI. The
+Units below 40,000 cells are laid out whole, the directory (as one of its
+halves) and the tile store at the reduced build, and the other large units as
+one lane of each replicated part, with units past 20,000 cells one at a time
+within a memory cap of 20 GB. `make gates` synthesizes pa_lsr_top at the
+reduced build with the settings of make synth, runs top-counters_reduced on
+the netlist in Verilator with the platform's cell models and runs a reset
+test from X in Icarus. These run outside CI. The
 Python scripts run on /usr/bin/python3 with Debian's NumPy and SciPy, which
 .ci/run installs.
