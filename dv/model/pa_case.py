@@ -19,7 +19,7 @@ REPOSITORY = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__f
 DEFAULT_CONTENT = os.path.join(REPOSITORY, 'build', 'content')
 
 PASS_THROUGH = ('disp', 'frames', 'pose', 'commit_lead', 'axi', 'err', 'stall', 'reset',
-                'expect', 'toggle', 'shadow', 'commit_swap', 'amplify')
+                'expect', 'toggle', 'shadow', 'commit_swap', 'amplify', 'restart')
 EXTRA_REGISTERS = ('PREFETCH',)
 DEFAULT_PREFETCH = 4
 
@@ -376,7 +376,10 @@ def build_eye(case, eye, content_directory, rng):
     header_area, slots, headers = pa_ref.encode_eye_buffer(
         image, encodings, default, seed=int(rng.integers(0, 1 << 31)))
 
-    hdr_base = eye.placement.get('hdr', 0x1000)
+    # 'place E high H' moves the whole memory of the eye to address bits
+    # 39:32 = H, and the testbench memory answers only there
+    window = eye.placement.get('high', 0) << 32
+    hdr_base = eye.placement.get('hdr', window + 0x1000)
     mesh_base = eye.placement.get('mesh', align(hdr_base + len(header_area), 0x1000))
     layer_base = eye.placement.get('layer', align(mesh_base + 65 * pa_ref.MESH_ROW_BYTES, 0x1000))
     layer_stride = 32 * (hact + 1)
@@ -435,6 +438,8 @@ def build_eye(case, eye, content_directory, rng):
         response, first_frame, last_frame = error[5:]
         lines.append('err %d %x %x %s %d %d' % (eye.eye, low, high, response,
                                                 first_frame, last_frame))
+    if window:
+        lines.append('axi %d high %d' % (eye.eye, window >> 32))
 
     raw_tags = [int(line.split()[13]) for line in case.lines
                 if line.startswith('pose ') and int(line.split()[1]) == eye.eye]
@@ -453,7 +458,7 @@ def build_eye(case, eye, content_directory, rng):
     _, failed = pa_ref.decode_eye_buffer(memory, eb_base, hdr_base, width, height)
     statistics = pa_ref.mode_counts(headers, failed)
     statistics['tiles_per_row'] = tiles_per_row
-    return memory, registers, lines, statistics
+    return memory, registers, lines, statistics, window
 
 
 def build_case(description_path, output_directory, content_directory=DEFAULT_CONTENT):
@@ -466,8 +471,9 @@ def build_case(description_path, output_directory, content_directory=DEFAULT_CON
     text.extend(frames_lines)
     summary = []
     for eye in case.eyes:
-        memory, registers, lines, statistics = build_eye(case, eye, content_directory, rng)
-        memory.write_hex(os.path.join(output_directory, 'mem_eye%d.hex' % eye.eye))
+        memory, registers, lines, statistics, window = build_eye(case, eye, content_directory,
+                                                                rng)
+        memory.write_hex(os.path.join(output_directory, 'mem_eye%d.hex' % eye.eye), base=window)
         text.append('eye %d en %d' % (eye.eye, case.enables.get(eye.eye, 1)))
         for name in pa_ref.SHADOW_REGISTERS + EXTRA_REGISTERS:
             text.append('eye %d reg %s %08x' % (eye.eye, name, registers[name]))

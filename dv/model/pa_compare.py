@@ -43,6 +43,7 @@ class Case:
         self.shadow = {0: {}, 1: {}}
         self.swap_lead = {0: {}, 1: {}}
         self.amplify_limit = None
+        self.address_high = {0: 0, 1: 0}
         with open(path) as handle:
             for number, raw in enumerate(handle, 1):
                 words = raw.split('#')[0].split()
@@ -86,6 +87,8 @@ class Case:
             self.swap_lead[int(words[1])][int(words[2])] = int(words[3])
         elif key == 'amplify':
             self.amplify_limit = float(words[1])
+        elif key == 'axi' and words[2] == 'high':
+            self.address_high[int(words[1])] = int(words[3])
 
     @property
     def output_width(self):
@@ -468,7 +471,8 @@ class Comparer:
     def memory(self, eye):
         if eye not in self.memories:
             path = os.path.join(self.case_directory, 'mem_eye%d.hex' % eye)
-            self.memories[eye] = pa_ref.Memory.read_hex(path)
+            self.memories[eye] = pa_ref.Memory.read_hex(
+                path, base=self.case.address_high[eye] << 32)
         return self.memories[eye]
 
     def source(self, eye, settings, errors):

@@ -129,18 +129,23 @@ class Memory:
         start = address - first * WORD_BYTES
         return words[start:start + length].copy()
 
-    def write_hex(self, path):
+    def write_hex(self, path, base=0):
+        """Writes the words from byte address base on, relative to base."""
+        first = base // WORD_BYTES
         with open(path, 'w') as handle:
             previous = None
             for word_address in sorted(self.words):
+                if word_address < first:
+                    raise ValueError('word %x lies below the base %x' % (word_address, base))
                 if previous is None or word_address != previous + 1:
-                    handle.write('@%x\n' % word_address)
+                    handle.write('@%x\n' % (word_address - first))
                 handle.write(self.words[word_address][::-1].tobytes().hex() + '\n')
                 previous = word_address
 
     @classmethod
-    def read_hex(cls, path):
+    def read_hex(cls, path, base=0):
         memory = cls()
+        offset = base // WORD_BYTES
         word_address = 0
         with open(path) as handle:
             lines = [line.split('//')[0].strip() for line in handle]
@@ -154,7 +159,8 @@ class Memory:
                 raise ValueError('%s: bad word line %r' % (path, bad[:20]))
             block = np.frombuffer(bytes.fromhex(''.join(segment)), dtype=np.uint8)
             block = block.reshape(len(segment), WORD_BYTES)[:, ::-1].copy()
-            memory.words.update(zip(range(first, first + len(segment)), block))
+            memory.words.update(zip(range(offset + first, offset + first + len(segment)),
+                                    block))
 
         first = 0
         for line in lines:

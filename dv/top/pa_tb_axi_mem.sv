@@ -32,9 +32,20 @@ package pa_tb_mem_pkg;
   longint mem_failed_layer[EYES][$];
   int mem_failed_layer_frame[EYES][$];
 
+  // The memory of an eye answers at address bits 39:32 equal to its
+  // address_high, so that bases above 4 GB reach the port
+  function automatic longint mem_offset(int eye, longint address);
+    return address - (longint'(tb_case.eye[eye].address_high) << 32);
+  endfunction
+
+  function automatic bit mem_holds(int eye, longint address);
+    longint offset = mem_offset(eye, address);
+    return offset >= 0 && offset < MEM_BYTES;
+  endfunction
+
   function automatic logic [255:0] mem_word(int eye, longint address);
-    longint word = address >> 5;
-    if (address < 0 || address >= MEM_BYTES) return '0;
+    longint word = mem_offset(eye, address) >> 5;
+    if (!mem_holds(eye, address)) return '0;
     return eye == 0 ? mem_eye0[word[MEM_WORD_BITS-1:0]] : mem_eye1[word[MEM_WORD_BITS-1:0]];
   endfunction
 
@@ -51,7 +62,7 @@ package pa_tb_mem_pkg;
           frame <= err.last_frame)
         return err.decerr ? 2 : 1;
     end
-    if (address < 0 || address >= MEM_BYTES) return 2;
+    if (!mem_holds(eye, address)) return 2;
     return 0;
   endfunction
 
@@ -196,7 +207,7 @@ module pa_tb_axi_mem
   // ==========================================================================
 
   function automatic bit in_memory(longint address);
-    return address >= 0 && address < MEM_BYTES;
+    return mem_holds(EYE, address);
   endfunction
 
   function automatic resp_e beat_resp(longint address, int frame);

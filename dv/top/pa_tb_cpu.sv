@@ -36,6 +36,7 @@ module pa_tb_cpu
   localparam int OWNER_COUNTERS = 11;
   localparam int OWNER_DEBUG = 12;
   localparam int OWNER_BLANK = 13;
+  localparam int OWNER_RESTART = 14;
 
   // A commit this far ahead of the display latch event must be latched
   localparam longint LATCH_MARGIN_PS = 8 * DISP_PERIOD_PS;
@@ -687,6 +688,84 @@ module pa_tb_cpu
       write_ctrl(ctrl_value | (32'h2 << eye), ok);
       bus_release(OWNER_TOGGLE + eye);
       tb_note($sformatf("eye %0d enabled again", eye));
+    end
+  endtask
+
+  // ==========================================================================
+  // Display restarts and STATUS
+  // ==========================================================================
+
+  // STATUS follows DISP_EN through two synchronizers, which this bound covers
+  // with a wide margin.
+  localparam int STATUS_SETTLE_CLOCKS = 64;
+  localparam bit [31:0] STATUS_RUNNING = 32'h1;
+
+  // An eye is in a frame in mid-frame when it was enabled well before the
+  // frame started and the frame was not cut short before this point
+  task automatic status_check(string when, output bit ok);
+    bit [31:0] data;
+    bit [31:0] expected = STATUS_RUNNING;
+    bit [31:0] known = STATUS_RUNNING;
+    longint start_ps = frame_start_time(disp_frame);
+    reg_read(REG_STATUS, data, ok);
+    if (!ok) return;
+    for (int e = 0; e < EYES; e++) begin
+      if (start_ps >= 0 && ctrl_eye_change_ps[e] < start_ps - 64 * P) begin
+        known[1+e] = 1'b1;
+        expected[1+e] = ctrl_eye_en[e];
+      end
+    end
+    if ((data & known) != expected || (data & ~32'h7) != 0)
+      tb_error($sformatf(
+               "STATUS reads %h %s, expected %h in the bits %h", data, when, expected, known));
+    else tb_note($sformatf("STATUS reads %h %s", data, when));
+  endtask
+
+  task automatic status_wait(bit running, string when, output bit ok);
+    bit [31:0] data;
+    longint start_ps = now_ps();
+    do begin
+      reg_read(REG_STATUS, data, ok);
+      if (!ok) return;
+    end while (data[0] != running && now_ps() < start_ps + STATUS_SETTLE_CLOCKS * P);
+    if (data[0] != running)
+      tb_error($sformatf(
+               "STATUS reads %h %0d clocks %s, expected display running %0b",
+               data,
+               STATUS_SETTLE_CLOCKS,
+               when,
+               running
+               ));
+  endtask
+
+  // DISP_EN is cleared at a point of a frame and set again a number of core
+  // clocks later. The cut frame is not streamed whole, and the restart
+  // begins a new frame at line 0.
+  task automatic restart_service();
+    bit ok;
+    foreach (tb_case.restarts[i]) begin
+      pa_tb_event item = tb_case.restarts[i];
+      longint stop_ps;
+      do
+      @(posedge clk);
+      while (!(programmed && disp_running && disp_anchored && disp_frame == item.frame &&
+               active_line() >= item.line));
+
+      bus_acquire(OWNER_RESTART);
+      status_check($sformatf("in frame %0d line %0d", disp_frame, active_line()), ok);
+      restart_frame[disp_frame] = 1'b1;
+      write_ctrl(ctrl_value & ~32'h1, ok);
+      stop_ps = now_ps();
+      tb_note($sformatf("DISP_EN cleared in frame %0d line %0d", disp_frame, active_line()));
+      if (ok) status_wait(1'b0, "after DISP_EN was cleared", ok);
+      bus_release(OWNER_RESTART);
+
+      while (now_ps() < stop_ps + item.length * P) @(posedge clk);
+      bus_acquire(OWNER_RESTART);
+      write_ctrl(ctrl_value | 32'h1, ok);
+      tb_note($sformatf("DISP_EN set again after %0d clocks", (now_ps() - stop_ps) / P));
+      if (ok) status_wait(1'b1, "after DISP_EN was set again", ok);
+      bus_release(OWNER_RESTART);
     end
   endtask
 
@@ -1465,7 +1544,7 @@ module pa_tb_cpu
       if (disp_frame != frame || reset_frame.exists(frame)) continue;
       my_epoch = epoch;
       for (int e = 0; e < EYES && epoch == my_epoch; e++) begin
-        if (!tb_case.eye[e].en) continue;
+        if (!tb_case.eye[e].en || eye_idle.exists(frame_key(e, frame))) continue;
         check_debug_memory(e, frame, ok);
         if (ok) check_debug_cache(e, frame, ok);
         if (ok) check_debug_headers(e, frame, ok);
@@ -1599,6 +1678,11 @@ module pa_tb_cpu
     foreach (frame_start_ps[f]) begin
       string kind;
       if (f > frame || frame_start_ps[f] <= clear_ps[eye]) continue;
+      if (eye_idle.exists(frame_key(eye, f))) continue;
+      // Disabling the eye can abort the frame that it has just finished
+      foreach (tb_case.eye[eye].toggles[t]) begin
+        if (tb_case.eye[eye].toggles[t].frame == f) outcome.aborts_high++;
+      end
       outcome.frames_started++;
       kind = tb_case.eye[eye].expect_kind.exists(f) ? tb_case.eye[eye].expect_kind[f] : "none";
       if (kind == "exact" || kind == "accuracy" || kind == "stream") begin
@@ -1804,7 +1888,7 @@ module pa_tb_cpu
 
         if (clear_test && frame == 0) clear_and_check(ok);
       end
-      if (!done && epoch == my_epoch && !reset_frame.exists(frame))
+      if (!done && epoch == my_epoch && !reset_frame.exists(frame) && !restart_frame.exists(frame))
         tb_error($sformatf("no idle point for the counter comparison at the end of frame %0d", frame
                  ));
     end
@@ -1930,10 +2014,12 @@ module pa_tb_cpu
       shadow_writer(0);
       shadow_writer(1);
       frame_service();
+      restart_service();
     join_none
     checks_on = name_starts(case_name(), "counters_") || name_starts(case_name(), "err_") ||
         name_starts(case_name(), "soak_") || name_starts(case_name(), "resetl_") ||
-        name_starts(case_name(), "layer_");
+        name_starts(case_name(), "layer_") || name_starts(case_name(), "restart_") ||
+        name_starts(case_name(), "source_") || name_starts(case_name(), "address_");
     clear_test = name_starts(case_name(), "counters_");
     if (checks_on) begin
       tb_note("counter, interrupt and debug checks enabled");

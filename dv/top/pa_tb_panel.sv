@@ -111,6 +111,7 @@ module pa_tb_panel
         ) ? frame_start_ps[ref_frame] : 0;
         enable_at_start = ctrl_eye_en[EYE];
         enable_known = ctrl_eye_change_ps[EYE] < start_ps - ENABLE_MARGIN_PS;
+        if (enable_known && !enable_at_start) eye_idle[frame_key(EYE, ref_frame)] = 1'b1;
       end
 
       if (streaming && (ref_reset || !ref_running || ref_frame != dump_frame)) begin

@@ -276,6 +276,7 @@ package pa_tb_pkg;
     longint latency_max_ns = 1000;
     bit reorder = 1'b1;
     bit interleave = 1'b1;
+    int address_high = 0;
     pa_tb_err errs[$];
     pa_tb_event stalls[$];
     pa_tb_event toggles[$];
@@ -307,6 +308,7 @@ package pa_tb_pkg;
     int frames = 2;
     pa_tb_eye_cfg eye[EYES];
     pa_tb_event resets[$];
+    pa_tb_event restarts[$];
     int parse_errors;
 
     function new();
@@ -422,12 +424,19 @@ package pa_tb_pkg;
           end
         end
         "axi": begin
-          count = $sscanf(line, "%s %d %s %d %d", key, eye_index, sub, a, b);
-          if (count < 4 || eye_index < 0 || eye_index >= EYES) bad_line(path, number, text);
-          else if (sub == "latency" && count == 5) begin
-            eye[eye_index].latency_min_ns = longint'(a);
-            eye[eye_index].latency_max_ns = longint'(b);
-          end else if (sub == "reorder") eye[eye_index].reorder = a != 0;
+          // The simulator's $sscanf returns -1 when the line ends before
+          // the format, so only a latency line is read with two values
+          count = $sscanf(line, "%s %d %s %d", key, eye_index, sub, a);
+          if (count != 4 || eye_index < 0 || eye_index >= EYES) bad_line(path, number, text);
+          else if (sub == "latency") begin
+            if ($sscanf(line, "%s %d %s %d %d", key, eye_index, sub, a, b) != 5)
+              bad_line(path, number, text);
+            else begin
+              eye[eye_index].latency_min_ns = longint'(a);
+              eye[eye_index].latency_max_ns = longint'(b);
+            end
+          end else if (sub == "high" && a >= 0 && a < 256) eye[eye_index].address_high = a;
+          else if (sub == "reorder") eye[eye_index].reorder = a != 0;
           else if (sub == "interleave") eye[eye_index].interleave = a != 0;
           else bad_line(path, number, text);
         end
@@ -473,6 +482,17 @@ package pa_tb_pkg;
             item.line   = b;
             item.length = longint'(c);
             resets.push_back(item);
+          end
+        end
+        "restart": begin
+          if ($sscanf(line, "%s %d %d %d", key, a, b, c) != 4 || c < 1) begin
+            bad_line(path, number, text);
+          end else begin
+            pa_tb_event item = new();
+            item.frame  = a;
+            item.line   = b;
+            item.length = longint'(c);
+            restarts.push_back(item);
           end
         end
         "expect": begin
@@ -558,6 +578,9 @@ package pa_tb_pkg;
   int core_reset_clocks;
   longint disp_reset_release_ps;
   int reset_frame[int];
+  bit restart_frame[int];
+  // Frames that started with the eye disabled, keyed by frame_key()
+  bit eye_idle[int];
 
   // Per-frame results, keyed by frame_key()
   int stream_state[int];
