@@ -35,10 +35,6 @@ module pa_coord_gen
   localparam int unsigned StageOut = StageSplit + 2;
   localparam int unsigned OutDepth = 48;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
-  localparam int unsigned NoMeshArea = 64;
-
-  localparam logic signed [23:0] CoordLow = 24'(COORD_MIN);
-  localparam logic signed [23:0] CoordHigh = 24'(COORD_LIMIT);
 
   typedef logic signed [48:0] w_t;
   typedef logic signed [56:0] nx_t;
@@ -46,226 +42,91 @@ module pa_coord_gen
   typedef logic signed [28:0] hom_q_t;
   typedef logic signed [19:0] mesh_q_t;
 
-  typedef enum logic [1:0] {
-    KIND_QUAD     = 2'd0,
-    KIND_RECIP    = 2'd1,
-    KIND_PROLOGUE = 2'd2
-  } kind_e;
+  logic aborting;
+  logic clear;
 
-  typedef struct packed {
-    logic                   valid;
-    kind_e                  kind;
-    logic [FRAME_NUM_W-1:0] frame;
-    logic [OUT_Y_W-1:0]     line;
-    logic [OUT_QX_W-1:0]    qx;
-    logic                   sof;
-    logic                   eol;
-  } ctl_t;
-
-  typedef enum logic [2:0] {
-    ST_IDLE     = 3'd0,
-    ST_SETUP    = 3'd1,
-    ST_RECIP    = 3'd2,
-    ST_PROLOGUE = 3'd3,
-    ST_RUN      = 3'd4,
-    ST_DONE     = 3'd5
-  } state_e;
+  assign aborting = frame.abort;
+  assign clear    = frame.flush || aborting;
 
   // ==========================================================================
-  // Frame constants
+  // Issue and control pipeline
   // ==========================================================================
-  state_e        state;
-  logic   [12:0] n_area;
-  logic   [30:0] n_recip;
-  logic          mesh_on;
-  logic          walk_start;
-  logic   [18:0] produced;
+  logic                                    mesh_on;
+  logic                                    walk_start;
+  logic                  [           12:0] n_area;
+  logic                  [           30:0] n_recip;
+  logic                  [           18:0] produced;
+  logic                  [  OutCountW-1:0] out_count;
+  logic                                    push;
+  logic                                    recip_w;
+  logic                                    recip_nx;
+  logic                                    lane_valid;
+  logic                                    lane_prologue;
+  logic                                    lane_last;
+  logic                  [FRAME_NUM_W-1:0] sum_frame;
+  logic                  [    OUT_Y_W-1:0] sum_line;
+  logic                  [   OUT_QX_W-1:0] sum_qx;
+  logic                                    sum_sof;
+  logic                                    sum_eol;
+  homography_t                             hom_0;
+  logic                  [    OUT_X_W-1:0] x0_0;
+  logic                  [    OUT_Y_W-1:0] y_0;
+  quot_t       [QUAD_PIX-1:0][1:0]         quotient;
+  // The in-flight count is read only by the bound checker.
+  // verilator lint_off UNUSEDSIGNAL
+  logic                  [            6:0] inflight;
+  // verilator lint_on UNUSEDSIGNAL
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      n_area  <= 13'(NoMeshArea);
-      mesh_on <= 1'b0;
-    end else if (frame.flush) begin
-      mesh_on <= cfg.mesh_en;
-      n_area  <= cfg.mesh_en ? 13'(cfg.cell_w * cfg.cell_h) : 13'(NoMeshArea);
-    end
-  end
-
-  // ==========================================================================
-  // Issue
-  // ==========================================================================
-  ctl_t                   ctl         [0:StageOut];
-  logic                   issue;
-  kind_e                  issue_kind;
-  logic  [   OUT_Y_W-1:0] line;
-  logic  [  OUT_QX_W-1:0] qx;
-  logic  [    CELL_W-1:0] u_pos;
-  logic  [MESH_IDX_W-1:0] cell_col;
-  logic                   last_quad;
-  logic                   line_end;
-  logic                   slice_ready;
-  logic                   mesh_ready;
-  logic                   credit;
-  logic  [ OutCountW-1:0] out_count;
-  logic  [           6:0] inflight;
-  logic  [          18:0] needed;
-  logic                   push;
-  logic                   aborting;
-
-  assign aborting    = frame.abort;
-  assign line_end    = (qx == disp.hact - 1'b1);
-  assign last_quad   = line_end && (line == disp.vact - 1'b1);
-  assign slice_ready = SLICE_W'(line >> 5) < frame.slices_latched;
-  assign needed      = {1'b0, line, 6'd0} + 19'(cell_col) + 19'd2;
-  assign mesh_ready  = !mesh_on || (produced >= needed);
-  assign credit      = (32'(out_count) + 32'(inflight)) < OutDepth;
-
-  always_comb begin
-    issue      = 1'b0;
-    issue_kind = KIND_QUAD;
-    if (!aborting) begin
-      case (state)
-        ST_SETUP: begin
-          issue      = frame.run;
-          issue_kind = KIND_RECIP;
-        end
-        ST_PROLOGUE: begin
-          issue      = produced != '0;
-          issue_kind = KIND_PROLOGUE;
-        end
-        ST_RUN: begin
-          issue = slice_ready && mesh_ready && credit;
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      state <= ST_IDLE;
-    end else if (frame.flush) begin
-      state <= ST_SETUP;
-    end else if (aborting) begin
-      state <= ST_IDLE;
-    end else begin
-      case (state)
-        ST_SETUP: begin
-          if (issue) begin
-            state <= ST_RECIP;
-          end
-        end
-        ST_RECIP: begin
-          if (ctl[StageQ].valid && ctl[StageQ].kind == KIND_RECIP) begin
-            state <= mesh_on ? ST_PROLOGUE : ST_RUN;
-          end
-        end
-        ST_PROLOGUE: begin
-          if (issue) begin
-            state <= ST_RUN;
-          end
-        end
-        ST_RUN: begin
-          if (issue && last_quad) begin
-            state <= ST_DONE;
-          end
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  assign walk_start = (state == ST_RECIP) && mesh_on && ctl[StageQ].valid
-      && (ctl[StageQ].kind == KIND_RECIP);
-
-  // Raster position and the mesh cell of the next quad
-  always_ff @(posedge clk) begin
-    if (!rst_n || frame.flush) begin
-      line     <= '0;
-      qx       <= '0;
-      u_pos    <= '0;
-      cell_col <= '0;
-    end else if (issue && issue_kind == KIND_QUAD) begin
-      if (line_end) begin
-        line     <= line + 1'b1;
-        qx       <= '0;
-        u_pos    <= '0;
-        cell_col <= '0;
-      end else begin
-        qx <= qx + 1'b1;
-        if ({1'b0, u_pos} + (CELL_W + 1)'(4) >= {1'b0, cfg.cell_w}) begin
-          u_pos    <= CELL_W'({1'b0, u_pos} + (CELL_W + 1)'(4) - {1'b0, cfg.cell_w});
-          cell_col <= cell_col + 1'b1;
-        end else begin
-          u_pos <= u_pos + CELL_W'(4);
-        end
-      end
-    end
-  end
-
-  assign frame.coord_slice = SLICE_W'(line >> 5);
-
-  // ==========================================================================
-  // Control pipeline
-  // ==========================================================================
-  always_ff @(posedge clk) begin
-    if (!rst_n || frame.flush || aborting) begin
-      for (int s = 0; s <= StageOut; s++) begin
-        ctl[s].valid <= 1'b0;
-      end
-    end else begin
-      ctl[0].valid <= issue;
-      for (int s = 1; s <= StageOut; s++) begin
-        ctl[s].valid <= ctl[s-1].valid;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    ctl[0].kind  <= issue_kind;
-    ctl[0].frame <= frame.frame;
-    ctl[0].line  <= line;
-    ctl[0].qx    <= qx;
-    ctl[0].sof   <= (line == '0) && (qx == '0);
-    ctl[0].eol   <= line_end;
-    for (int s = 1; s <= StageOut; s++) begin
-      ctl[s].kind  <= ctl[s-1].kind;
-      ctl[s].frame <= ctl[s-1].frame;
-      ctl[s].line  <= ctl[s-1].line;
-      ctl[s].qx    <= ctl[s-1].qx;
-      ctl[s].sof   <= ctl[s-1].sof;
-      ctl[s].eol   <= ctl[s-1].eol;
-    end
-  end
-
-  assign push = ctl[StageOut].valid && (ctl[StageOut].kind == KIND_QUAD);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || frame.flush || aborting) begin
-      inflight <= '0;
-    end else begin
-      inflight <= inflight + 7'(issue && issue_kind == KIND_QUAD) - 7'(push);
-    end
-  end
+  pa_coord_ctl #(
+      .STAGE_W   (StageW),
+      .STAGE_NX  (StageNx),
+      .STAGE_Q   (StageQ),
+      .STAGE_LANE(StageLane),
+      .STAGE_SUM (StageSum),
+      .STAGE_OUT (StageOut),
+      .OUT_DEPTH (OutDepth)
+  ) u_ctl (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (frame.flush),
+      .run           (frame.run),
+      .abort         (aborting),
+      .frame_num     (frame.frame),
+      .slices_latched(frame.slices_latched),
+      .coord_slice   (frame.coord_slice),
+      .cfg           (cfg),
+      .disp          (disp),
+      .pose          (pose),
+      .produced      (produced),
+      .out_count     (out_count),
+      .lane0_quotient(quotient[0][0][30:0]),
+      .n_area        (n_area),
+      .n_recip       (n_recip),
+      .mesh_on       (mesh_on),
+      .walk_start    (walk_start),
+      .hom           (hom_0),
+      .x0            (x0_0),
+      .y             (y_0),
+      .recip_w       (recip_w),
+      .recip_nx      (recip_nx),
+      .lane_valid    (lane_valid),
+      .lane_prologue (lane_prologue),
+      .lane_last     (lane_last),
+      .sum_frame     (sum_frame),
+      .sum_line      (sum_line),
+      .sum_qx        (sum_qx),
+      .sum_sof       (sum_sof),
+      .sum_eol       (sum_eol),
+      .push          (push),
+      .inflight      (inflight)
+  );
 
   // ==========================================================================
   // Homography
   // ==========================================================================
-  homography_t                hom_0;
-  logic        [ OUT_X_W-1:0] x0_0;
-  logic        [ OUT_Y_W-1:0] y_0;
-  w_t          [QUAD_PIX-1:0] w_4;
-  nx_t         [QUAD_PIX-1:0] nx_6;
-  nx_t         [QUAD_PIX-1:0] ny_6;
-
-  // The first issue of a frame computes ceil(2^33 / N) through lane 0 of
-  // the divider as floor(2^22 NX / W) with W = N 2^35 and
-  // NX = (2^33 + N - 1) 2^13.
-  always_ff @(posedge clk) begin
-    hom_0 <= pose[line[5]].hom;
-    x0_0  <= {qx, 2'b00};
-    y_0   <= line;
-  end
+  w_t  [QUAD_PIX-1:0] w_4;
+  nx_t [QUAD_PIX-1:0] nx_6;
+  nx_t [QUAD_PIX-1:0] ny_6;
 
   pa_hom_eval u_hom (
       .clk(clk),
@@ -278,70 +139,52 @@ module pa_coord_gen
       .ny (ny_6)
   );
 
-  w_t   [QUAD_PIX-1:0] w_sel;
-  nx_t  [QUAD_PIX-1:0] nx_sel;
-  logic [QUAD_PIX-1:0] low_w_4;
+  // ==========================================================================
+  // Operand delays
+  // ==========================================================================
+  logic [QUAD_PIX-1:0][47:0] w_recip;
+  logic [QUAD_PIX-1:0][47:0] w_div;
+  nx_t  [QUAD_PIX-1:0]       nx_div;
+  nx_t  [QUAD_PIX-1:0]       ny_div;
+  logic [QUAD_PIX-1:0][ 1:0] coarse;
+  logic [QUAD_PIX-1:0]       low_w_split;
+  logic [QUAD_PIX-1:0][ 1:0] coarse_split;
 
-  always_comb begin
-    w_sel  = w_4;
-    nx_sel = nx_6;
-    if (ctl[StageW].kind == KIND_RECIP) begin
-      w_sel[0] = 49'({n_area, 35'd0});
-    end
-    if (ctl[StageNx].kind == KIND_RECIP) begin
-      nx_sel[0] = 57'({(34'(1) << 33) + 34'(n_area) - 34'd1, 13'd0});
-    end
-    for (int k = 0; k < QUAD_PIX; k++) begin
-      low_w_4[k] = w_sel[k] < $signed(49'(1) << W_MIN_LOG2);
-    end
-  end
+  pa_coord_delay #(
+      .W_DELAY     (RecipLat),
+      .NX_DELAY    (StageDiv - StageNx),
+      .LOW_W_DELAY (StageSplit - StageW),
+      .COARSE_DELAY(StageSplit - StageQ)
+  ) u_delay (
+      .clk         (clk),
+      .recip_w     (recip_w),
+      .recip_nx    (recip_nx),
+      .n           (n_area),
+      .w_4         (w_4),
+      .nx_6        (nx_6),
+      .ny_6        (ny_6),
+      .w_recip     (w_recip),
+      .w_div       (w_div),
+      .nx_div      (nx_div),
+      .ny_div      (ny_div),
+      .coarse      (coarse),
+      .low_w_split (low_w_split),
+      .coarse_split(coarse_split)
+  );
 
   // ==========================================================================
   // Reciprocal and exact division
   // ==========================================================================
-  logic  [QUAD_PIX-1:0][47:0] w_div;
-  logic  [QUAD_PIX-1:0][ 5:0] exponent;
-  logic  [QUAD_PIX-1:0][23:0] recip;
-  nx_t   [QUAD_PIX-1:0]       nx_div;
-  nx_t   [QUAD_PIX-1:0]       ny_div;
-  quot_t [QUAD_PIX-1:0][ 1:0] quotient;
-  logic  [QUAD_PIX-1:0][ 1:0] coarse;
-
-  logic  [        47:0]       w_delay    [           QUAD_PIX] [        RecipLat];
-  nx_t                        nx_delay   [           QUAD_PIX] [StageDiv-StageNx];
-  nx_t                        ny_delay   [           QUAD_PIX] [StageDiv-StageNx];
-  logic  [QUAD_PIX-1:0]       low_w_delay[StageW+1:StageSplit];
-
-  always_ff @(posedge clk) begin
-    low_w_delay[StageW+1] <= low_w_4;
-    for (int s = StageW + 2; s <= StageSplit; s++) begin
-      low_w_delay[s] <= low_w_delay[s-1];
-    end
-    for (int k = 0; k < QUAD_PIX; k++) begin
-      w_delay[k][0]  <= w_sel[k][47:0];
-      nx_delay[k][0] <= nx_sel[k];
-      ny_delay[k][0] <= ny_6[k];
-      for (int s = 1; s < RecipLat; s++) begin
-        w_delay[k][s] <= w_delay[k][s-1];
-      end
-      for (int s = 1; s < StageDiv - StageNx; s++) begin
-        nx_delay[k][s] <= nx_delay[k][s-1];
-        ny_delay[k][s] <= ny_delay[k][s-1];
-      end
-    end
-  end
+  logic [QUAD_PIX-1:0][ 5:0] exponent;
+  logic [QUAD_PIX-1:0][23:0] recip;
 
   for (genvar k = 0; k < QUAD_PIX; k++) begin : g_lane
     pa_recip u_recip (
         .clk     (clk),
-        .w       (w_sel[k][47:0]),
+        .w       (w_recip[k]),
         .exponent(exponent[k]),
         .recip   (recip[k])
     );
-
-    assign w_div[k]  = w_delay[k][RecipLat-1];
-    assign nx_div[k] = nx_delay[k][StageDiv-StageNx-1];
-    assign ny_div[k] = ny_delay[k][StageDiv-StageNx-1];
 
     pa_persp_div u_div_x (
         .clk     (clk),
@@ -366,27 +209,11 @@ module pa_coord_gen
     );
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      n_recip <= '0;
-    end else if (ctl[StageQ].valid && ctl[StageQ].kind == KIND_RECIP) begin
-      n_recip <= quotient[0][0][30:0];
-    end
-  end
-
   // ==========================================================================
   // Split by N
   // ==========================================================================
   hom_q_t [QUAD_PIX-1:0][1:0]       hom_q;
   logic   [QUAD_PIX-1:0][1:0][11:0] hom_r;
-  logic   [QUAD_PIX-1:0][1:0]       coarse_delay[StageQ+1:StageSplit];
-
-  always_ff @(posedge clk) begin
-    coarse_delay[StageQ+1] <= coarse;
-    for (int s = StageQ + 2; s <= StageSplit; s++) begin
-      coarse_delay[s] <= coarse_delay[s-1];
-    end
-  end
 
   for (genvar k = 0; k < QUAD_PIX; k++) begin : g_split
     for (genvar axis = 0; axis < 2; axis++) begin : g_axis
@@ -418,12 +245,11 @@ module pa_coord_gen
   logic                               start_pop;
   mesh_q_t [QUAD_PIX-1:0][ 5:0]       mesh_q;
   logic    [QUAD_PIX-1:0][ 5:0][11:0] mesh_r;
-  logic                               lane_valid;
 
   pa_mesh_walk u_walk (
       .clk        (clk),
       .rst_n      (rst_n),
-      .clear      (frame.flush || aborting),
+      .clear      (clear),
       .start      (walk_start),
       .cell_w     (cfg.cell_w),
       .cell_h     (cfg.cell_h),
@@ -440,18 +266,16 @@ module pa_coord_gen
       .produced   (produced)
   );
 
-  assign lane_valid = ctl[StageLane].valid && (ctl[StageLane].kind != KIND_RECIP);
-
   pa_mesh_lane u_lane (
       .clk       (clk),
       .rst_n     (rst_n),
-      .clear     (frame.flush || aborting),
+      .clear     (clear),
       .mesh_en   (mesh_on),
       .cell_w    (cfg.cell_w),
       .n         (n_area),
       .valid     (lane_valid),
-      .prologue  (ctl[StageLane].kind == KIND_PROLOGUE),
-      .last      (ctl[StageLane].eol),
+      .prologue  (lane_prologue),
+      .last      (lane_last),
       .step_data (step_data),
       .step_pop  (step_pop),
       .start_data(start_data),
@@ -461,95 +285,53 @@ module pa_coord_gen
   );
 
   // ==========================================================================
-  // Sum, range check and output
+  // Sum and range check
   // ==========================================================================
-  // The quotient sum and the remainder carry are registered apart from the
-  // carry add and the range check, which do not fit one clock after them.
-  typedef logic signed [23:0] coord_sum_t;
+  coord_t [QUAD_PIX-1:0][NUM_CH-1:0] coord;
+  logic   [QUAD_PIX-1:0]             oor;
 
-  coord_sum_t [QUAD_PIX-1:0][NUM_CH-1:0][1:0] sum_part;
-  logic       [QUAD_PIX-1:0][NUM_CH-1:0][1:0] sum_carry;
-  logic       [QUAD_PIX-1:0]                  sum_outside;
-
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < QUAD_PIX; k++) begin
-      sum_outside[k] <= low_w_delay[StageSplit][k] || (|coarse_delay[StageSplit][k]);
-      for (int c = 0; c < NUM_CH; c++) begin
-        for (int axis = 0; axis < 2; axis++) begin
-          logic [12:0] rem_sum;
-          rem_sum = {1'b0, hom_r[k][axis]} + {1'b0, mesh_r[k][2*c+axis]};
-          sum_part[k][c][axis]  <= 24'(hom_q[k][axis]) + 24'(mesh_q[k][2*c+axis]);
-          sum_carry[k][c][axis] <= rem_sum >= n_area;
-        end
-      end
-    end
+  for (genvar k = 0; k < QUAD_PIX; k++) begin : g_sum
+    pa_coord_sum u_sum (
+        .clk    (clk),
+        .n      (n_area),
+        .hom_q  (hom_q[k]),
+        .hom_r  (hom_r[k]),
+        .mesh_q (mesh_q[k]),
+        .mesh_r (mesh_r[k]),
+        .low_w  (low_w_split[k]),
+        .coarse (coarse_split[k]),
+        .coord  (coord[k]),
+        .outside(oor[k])
+    );
   end
 
-  quad_coord_t quad_out_reg;
-
-  always_ff @(posedge clk) begin
-    quad_out_reg.frame <= ctl[StageSum].frame;
-    quad_out_reg.line  <= ctl[StageSum].line;
-    quad_out_reg.qx    <= ctl[StageSum].qx;
-    quad_out_reg.sof   <= ctl[StageSum].sof;
-    quad_out_reg.eol   <= ctl[StageSum].eol;
-    for (int k = 0; k < QUAD_PIX; k++) begin
-      logic outside;
-      outside = sum_outside[k];
-      for (int c = 0; c < NUM_CH; c++) begin
-        for (int axis = 0; axis < 2; axis++) begin
-          coord_sum_t s;
-          s = sum_part[k][c][axis] + 24'(sum_carry[k][c][axis]);
-          if (s < CoordLow || s >= CoordHigh) begin
-            outside = 1'b1;
-          end
-          if (axis == 0) begin
-            quad_out_reg.coord[k][c].u <= COORD_W'(s);
-          end else begin
-            quad_out_reg.coord[k][c].v <= COORD_W'(s);
-          end
-        end
-      end
-      quad_out_reg.oor[k] <= outside;
-    end
-  end
-
-  logic out_valid;
-
-  // The issue credit keeps the FIFO from filling, so in_ready is not used.
-  // verilator lint_off PINCONNECTEMPTY
-  pa_fifo #(
-      .DEPTH(OutDepth),
-      .WIDTH($bits(quad_coord_t))
-  ) u_out_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (frame.flush || aborting),
-      .in_valid (push),
-      .in_ready (),
-      .in_data  (quad_out_reg),
-      .out_valid(out_valid),
-      .out_ready(quad_out.ready && !aborting),
-      .out_data (quad_out.data),
-      .count    (out_count)
-  );
-  // verilator lint_on PINCONNECTEMPTY
-
-  assign quad_out.valid = out_valid && !aborting;
-
   // ==========================================================================
-  // Frame done
+  // Output FIFO and frame done
   // ==========================================================================
   logic done;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || frame.flush) begin
-      done <= 1'b0;
-    end else if (quad_out.valid && quad_out.ready && quad_out.data.eol
-                 && quad_out.data.line == disp.vact - 1'b1) begin
-      done <= 1'b1;
-    end
-  end
+  pa_coord_out #(
+      .OUT_DEPTH(OutDepth)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (frame.flush),
+      .abort    (aborting),
+      .lines    (disp.vact),
+      .push     (push),
+      .sum_frame(sum_frame),
+      .sum_line (sum_line),
+      .sum_qx   (sum_qx),
+      .sum_sof  (sum_sof),
+      .sum_eol  (sum_eol),
+      .coord    (coord),
+      .oor      (oor),
+      .out_valid(quad_out.valid),
+      .out_ready(quad_out.ready),
+      .out_data (quad_out.data),
+      .count    (out_count),
+      .done     (done)
+  );
 
   assign frame.coord_done = done;
 

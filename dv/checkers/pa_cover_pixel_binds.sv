@@ -15,19 +15,19 @@ bind pa_compositor pa_cover_compositor u_pa_cover_compositor (
     .blend        (accept),
     .covered      (covered),
     .layer_missing(layer_missing),
-    .skid_full    (`PA_COVER_FULL(u_skid)),
-    .skid_drain   (`PA_COVER_DRAIN(u_skid))
+    .skid_full    (`PA_COVER_FULL(u_ctrl.u_skid)),
+    .skid_drain   (`PA_COVER_DRAIN(u_ctrl.u_skid))
 );
 
 bind pa_coord_gen pa_cover_coord_gen u_pa_cover_coord_gen (
     .clk        (clk),
     .rst_n      (rst_n),
-    .out_full   (`PA_COVER_FULL(u_out_fifo)),
-    .out_drain  (`PA_COVER_DRAIN(u_out_fifo)),
-    .step_full  (`PA_COVER_FULL(u_walk.u_step_fifo)),
-    .step_drain (`PA_COVER_DRAIN(u_walk.u_step_fifo)),
-    .start_held (u_walk.start_count != 0 && !u_walk.step_room),
-    .start_drain(`PA_COVER_DRAIN(u_walk.u_start_fifo))
+    .out_full   (`PA_COVER_FULL(u_out.u_out_fifo)),
+    .out_drain  (`PA_COVER_DRAIN(u_out.u_out_fifo)),
+    .step_full  (`PA_COVER_FULL(u_walk.u_records.u_step_fifo)),
+    .step_drain (`PA_COVER_DRAIN(u_walk.u_records.u_step_fifo)),
+    .start_held (u_walk.u_records.start_count != 0 && !u_walk.step_room),
+    .start_drain(`PA_COVER_DRAIN(u_walk.u_records.u_start_fifo))
 );
 
 bind pa_layer_fetch pa_cover_layer_fetch u_pa_cover_layer_fetch (
