@@ -28,8 +28,16 @@ rtl/pa_disp_timing.sv
 rtl/pa_regs_eye.sv
 rtl/pa_regs.sv
 rtl/pa_layer_fetch.sv
+rtl/pa_scan_box_hom.sv
+rtl/pa_scan_box_end.sv
+rtl/pa_scan_box_mesh.sv
+rtl/pa_scan_box_tile.sv
 rtl/pa_scan_box.sv
+rtl/pa_scan_filter.sv
+rtl/pa_scan_half.sv
 rtl/pa_scan_issue.sv
+rtl/pa_scan_walk.sv
+rtl/pa_scan_fifo.sv
 rtl/pa_scan_ahead.sv
 rtl/pa_eye.sv
 rtl/pa_lsr_top.sv

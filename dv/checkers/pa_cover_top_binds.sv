@@ -32,8 +32,8 @@ bind pa_eye pa_cover_eye u_pa_cover_eye (
     .line      (pix.data.line),
     .eol       (pix.data.eol),
     .vact      (cfg.disp.vact),
-    .scan_full (`PA_COVER_FULL(u_scan_ahead.u_fifo)),
-    .scan_drain(`PA_COVER_DRAIN(u_scan_ahead.u_fifo))
+    .scan_full (`PA_COVER_FULL(u_scan_ahead.u_probe_fifo.u_fifo)),
+    .scan_drain(`PA_COVER_DRAIN(u_scan_ahead.u_probe_fifo.u_fifo))
 );
 
 `undef PA_COVER_FULL
