@@ -183,7 +183,7 @@ module pa_tile_dir
   // ==========================================================================
   fill_req_t [CACHE_HALVES-1:0] fill_push_data;
   logic      [CACHE_HALVES-1:0] fill_room;
-  logic      [  FillCountW-1:0] fill_count     [CACHE_HALVES];
+  logic      [CACHE_HALVES-1:0][FillCountW-1:0] fill_count;
   logic      [CACHE_HALVES-1:0] queue_busy;
   logic      [CACHE_HALVES-1:0] ev_lookup;
   logic      [CACHE_HALVES-1:0] ev_miss;
@@ -253,43 +253,24 @@ module pa_tile_dir
   // ==========================================================================
   // Each half queues its own requests, and the two are merged back into
   // strictly consecutive ticket order.
-  ticket_t                      send_ticket;
-  logic      [CACHE_HALVES-1:0] fill_out_valid;
-  fill_req_t [CACHE_HALVES-1:0] fill_out_data;
-  logic      [CACHE_HALVES-1:0] fill_pop;
-  logic      [CACHE_HALVES-1:0] fill_next;
+  logic fill_busy;
 
-  for (genvar h = 0; h < CACHE_HALVES; h++) begin : g_fill
-    pa_fifo #(
-        .DEPTH(FillDepth),
-        .WIDTH($bits(fill_req_t))
-    ) u_fill (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .flush    (discard),
-        .in_valid (alloc[h]),
-        .in_ready (fill_room[h]),
-        .in_data  (fill_push_data[h]),
-        .out_valid(fill_out_valid[h]),
-        .out_ready(fill_pop[h]),
-        .out_data (fill_out_data[h]),
-        .count    (fill_count[h])
-    );
-
-    assign fill_next[h] = fill_out_valid[h] && (fill_out_data[h].ticket == send_ticket);
-    assign fill_pop[h]  = fill_next[h] && fill_req.ready && !discard;
-  end
-
-  assign fill_req.valid = rst_n && (|fill_next) && !discard;
-  assign fill_req.data  = fill_next[0] ? fill_out_data[0] : fill_out_data[1];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || frame.flush) begin
-      send_ticket <= '0;
-    end else if (fill_req.valid && fill_req.ready) begin
-      send_ticket <= send_ticket + 1'b1;
-    end
-  end
+  pa_tile_dir_fill #(
+      .FILL_DEPTH(FillDepth)
+  ) u_fill (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (frame.flush),
+      .abort     (frame.abort),
+      .alloc     (alloc),
+      .alloc_fill(fill_push_data),
+      .fill_room (fill_room),
+      .fill_count(fill_count),
+      .req_valid (fill_req.valid),
+      .req_ready (fill_req.ready),
+      .req_data  (fill_req.data),
+      .busy      (fill_busy)
+  );
 
   // ==========================================================================
   // Counter events
@@ -299,6 +280,6 @@ module pa_tile_dir
   assign cnt_prefetch_fill = CNT_INC_W'(ev_pref_fill[0]) + CNT_INC_W'(ev_pref_fill[1]);
   assign cnt_pf_late       = CNT_INC_W'(ev_pf_late[0]) + CNT_INC_W'(ev_pf_late[1]);
 
-  assign busy              = (|queue_busy) || (|fill_out_valid);
+  assign busy              = (|queue_busy) || fill_busy;
 
 endmodule

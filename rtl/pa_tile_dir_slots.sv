@@ -2,6 +2,14 @@
 // pa_tile_dir_slots.sv : slot arrays and set copy of one directory half
 // ============================================================================
 
+// The slots of a half are laid out as one module per way and the set select
+// with the newest allocation of each set. This body only connects them and
+// gathers the slot arrays for the checkers.
+//
+// The set of the next request is selected from the arrays and registered,
+// together with the updates written in the same clock, so that the copy
+// always equals the arrays. The 64-to-1 select and the victim choice then
+// sit in separate clocks.
 module pa_tile_dir_slots
   import pa_pkg::*;
   import pa_cache_pkg::*;
@@ -39,12 +47,10 @@ module pa_tile_dir_slots
   typedef logic [CACHE_WAYS-1:0] way_mask_t;
 
   // ==========================================================================
-  // Slot arrays
+  // Slot arrays, gathered from the ways
   // ==========================================================================
-  // Kept in flops rather than RAM: a flush clears every slot in one clock,
-  // and the write stage, a table write-back and a fill completion update
-  // three different slots in the same clock. The wide fields are packed
-  // arrays, so that synthesis never infers them as memories.
+  // They are read by the checkers and the formal harness only.
+  // verilator lint_off UNUSEDSIGNAL
   slot_state_e                                  st_state        [CACHE_SETS] [CACHE_WAYS];
   logic                                         st_pin_valid    [CACHE_SETS] [CACHE_WAYS];
   logic                                         st_held         [CACHE_SETS] [CACHE_WAYS];
@@ -55,167 +61,111 @@ module pa_tile_dir_slots
   seq_t        [CACHE_SETS-1:0][CACHE_WAYS-1:0] st_pin;
   stamp_t      [CACHE_SETS-1:0][CACHE_WAYS-1:0] st_stamp;
   way_mask_t   [CACHE_SETS-1:0]                 st_pf_fill;
+  // verilator lint_on UNUSEDSIGNAL
 
   // ==========================================================================
-  // Set select
+  // Set select and newest allocation
   // ==========================================================================
-  // The set of the next request is selected from the arrays and registered,
-  // together with the updates written in the same clock, so that the copy
-  // always equals the arrays. The 64-to-1 select and the victim choice then
-  // sit in separate clocks.
-  dir_slot_t   [CACHE_WAYS-1:0]                 selected;
-  way_t                                         selected_newest;
+  logic                  copy_done;
+  logic                  copy_writeback;
+  logic                  copy_hit;
+  logic                  copy_alloc;
+  way_t [CACHE_SETS-1:0] set_newest;
 
-  always_comb begin
-    selected_newest = st_newest[select_set];
-    for (int w = 0; w < CACHE_WAYS; w++) begin
-      selected[w] = '{
-          state: st_state[select_set][w],
-          tag: st_tag[select_set][w],
-          ticket: st_ticket[select_set][w],
-          pin: st_pin[select_set][w],
-          stamp: st_stamp[select_set][w],
-          pin_valid: st_pin_valid[select_set][w],
-          held: st_held[select_set][w],
-          pref: st_pref[select_set][w],
-          pf_fill: st_pf_fill[select_set][w]
-      };
-    end
+  pa_tile_dir_set u_set (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (flush),
+      .select_valid   (select_valid),
+      .select_set     (select_set),
+      .read_set       (read_set),
+      .read_newest    (read_newest),
+      .done_valid     (done_valid),
+      .done_set       (done_set),
+      .writeback_valid(writeback_valid),
+      .writeback_set  (writeback_set),
+      .write_set      (write_set),
+      .hit_valid      (hit_valid),
+      .alloc_valid    (alloc_valid),
+      .alloc_way      (alloc_way),
+      .copy_done      (copy_done),
+      .copy_writeback (copy_writeback),
+      .copy_hit       (copy_hit),
+      .copy_alloc     (copy_alloc),
+      .st_newest      (set_newest)
+  );
+
+  for (genvar s = 0; s < CACHE_SETS; s++) begin : g_newest
+    assign st_newest[s] = set_newest[s];
   end
 
   // ==========================================================================
-  // Set copy
+  // Ways
   // ==========================================================================
-  set_t                       copy_set;
-  dir_slot_t [CACHE_WAYS-1:0] copy_base;
-  dir_slot_t [CACHE_WAYS-1:0] copy_next;
-  way_t                       copy_newest;
+  for (genvar w = 0; w < CACHE_WAYS; w++) begin : g_way
+    slot_state_e [CACHE_SETS-1:0] way_state;
+    logic        [CACHE_SETS-1:0] way_pin_valid;
+    logic        [CACHE_SETS-1:0] way_held;
+    logic        [CACHE_SETS-1:0] way_pref;
+    tag_t        [CACHE_SETS-1:0] way_tag;
+    ticket_t     [CACHE_SETS-1:0] way_ticket;
+    seq_t        [CACHE_SETS-1:0] way_pin;
+    stamp_t      [CACHE_SETS-1:0] way_stamp;
+    logic        [CACHE_SETS-1:0] way_pf_fill;
 
-  assign copy_set = select_valid ? select_set : read_set;
+    pa_tile_dir_way u_way (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .flush          (flush),
+        .way            (way_t'(w)),
+        .select_valid   (select_valid),
+        .select_set     (select_set),
+        .read_way       (read_ways[w]),
+        .done_valid     (done_valid),
+        .done_set       (done_set),
+        .done_way       (done_way),
+        .done_error     (done_error),
+        .writeback_valid(writeback_valid),
+        .writeback_set  (writeback_set),
+        .writeback_way  (writeback_way),
+        .writeback_seq  (writeback_seq),
+        .writeback_stamp(writeback_stamp),
+        .write_set      (write_set),
+        .write_tag      (write_tag),
+        .write_seq      (write_seq),
+        .write_stamp    (write_stamp),
+        .write_demand   (write_demand),
+        .write_prefetch (write_prefetch),
+        .hit_valid      (hit_valid),
+        .hit_way        (hit_way),
+        .alloc_valid    (alloc_valid),
+        .alloc_way      (alloc_way),
+        .alloc_ticket   (alloc_ticket),
+        .copy_done      (copy_done),
+        .copy_writeback (copy_writeback),
+        .copy_hit       (copy_hit),
+        .copy_alloc     (copy_alloc),
+        .st_state       (way_state),
+        .st_pin_valid   (way_pin_valid),
+        .st_held        (way_held),
+        .st_pref        (way_pref),
+        .st_tag         (way_tag),
+        .st_ticket      (way_ticket),
+        .st_pin         (way_pin),
+        .st_stamp       (way_stamp),
+        .st_pf_fill     (way_pf_fill)
+    );
 
-  // Writes of this clock
-  always_comb begin
-    copy_base   = select_valid ? selected : read_ways;
-    copy_newest = select_valid ? selected_newest : read_newest;
-    if (alloc_valid && (write_set == copy_set)) begin
-      copy_newest = alloc_way;
-    end
-    for (int w = 0; w < CACHE_WAYS; w++) begin
-      copy_next[w] = copy_base[w];
-      if (done_valid && (done_set == copy_set) && (done_way == way_t'(w))) begin
-        copy_next[w].state = done_error ? SLOT_ERROR : SLOT_VALID;
-      end
-      if (writeback_valid && (writeback_set == copy_set) && (writeback_way == way_t'(w))) begin
-        copy_next[w].pin_valid = 1'b1;
-        copy_next[w].held      = 1'b0;
-        copy_next[w].pin       = writeback_seq;
-        copy_next[w].stamp     = writeback_stamp;
-      end
-      if (hit_valid && (write_set == copy_set) && (hit_way == way_t'(w))) begin
-        copy_next[w].stamp = write_stamp;
-        if (write_demand) begin
-          copy_next[w].pin_valid = 1'b1;
-          copy_next[w].held      = 1'b1;
-          copy_next[w].pref      = 1'b0;
-          copy_next[w].pin       = write_seq;
-        end
-      end
-      if (alloc_valid && (write_set == copy_set) && (alloc_way == way_t'(w))) begin
-        copy_next[w].state     = SLOT_PENDING;
-        copy_next[w].tag       = write_tag;
-        copy_next[w].ticket    = alloc_ticket;
-        copy_next[w].pin_valid = write_demand;
-        copy_next[w].held      = write_demand;
-        copy_next[w].pref      = write_prefetch;
-        copy_next[w].pf_fill   = write_prefetch;
-        copy_next[w].stamp     = write_stamp;
-        if (write_demand) begin
-          copy_next[w].pin = write_seq;
-        end
-      end
-    end
-  end
-
-  // The copy is cleared with the arrays at a flush
-  always_ff @(posedge clk) begin
-    read_set    <= copy_set;
-    read_ways   <= copy_next;
-    read_newest <= copy_newest;
-    if (!rst_n || flush) begin
-      read_newest <= '0;
-      for (int w = 0; w < CACHE_WAYS; w++) begin
-        read_ways[w].state     <= SLOT_INVALID;
-        read_ways[w].pin_valid <= 1'b0;
-        read_ways[w].held      <= 1'b0;
-        read_ways[w].pref      <= 1'b0;
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Slot update
-  // ==========================================================================
-  // Later writes in each block take priority: an allocation over a hit,
-  // a hit over a table write-back, and an allocation over a completion.
-  // A completion and an allocation never meet on one slot.
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      for (int s = 0; s < CACHE_SETS; s++) begin
-        st_newest[s] <= '0;
-        for (int w = 0; w < CACHE_WAYS; w++) begin
-          st_state[s][w]     <= SLOT_INVALID;
-          st_pin_valid[s][w] <= 1'b0;
-          st_held[s][w]      <= 1'b0;
-          st_pref[s][w]      <= 1'b0;
-        end
-      end
-    end else begin
-      if (done_valid) begin
-        st_state[done_set][done_way] <= done_error ? SLOT_ERROR : SLOT_VALID;
-      end
-
-      if (writeback_valid) begin
-        st_pin_valid[writeback_set][writeback_way] <= 1'b1;
-        st_held[writeback_set][writeback_way]      <= 1'b0;
-      end
-
-      if (hit_valid && write_demand) begin
-        st_pin_valid[write_set][hit_way] <= 1'b1;
-        st_held[write_set][hit_way]      <= 1'b1;
-        st_pref[write_set][hit_way]      <= 1'b0;
-      end
-
-      if (alloc_valid) begin
-        st_newest[write_set]               <= alloc_way;
-        st_state[write_set][alloc_way]     <= SLOT_PENDING;
-        st_pin_valid[write_set][alloc_way] <= write_demand;
-        st_held[write_set][alloc_way]      <= write_demand;
-        st_pref[write_set][alloc_way]      <= write_prefetch;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (writeback_valid) begin
-      st_pin[writeback_set][writeback_way]   <= writeback_seq;
-      st_stamp[writeback_set][writeback_way] <= writeback_stamp;
-    end
-
-    if (hit_valid) begin
-      st_stamp[write_set][hit_way] <= write_stamp;
-      if (write_demand) begin
-        st_pin[write_set][hit_way] <= write_seq;
-      end
-    end
-
-    if (alloc_valid) begin
-      st_tag[write_set][alloc_way]     <= write_tag;
-      st_ticket[write_set][alloc_way]  <= alloc_ticket;
-      st_pf_fill[write_set][alloc_way] <= write_prefetch;
-      st_stamp[write_set][alloc_way]   <= write_stamp;
-      if (write_demand) begin
-        st_pin[write_set][alloc_way] <= write_seq;
-      end
+    for (genvar s = 0; s < CACHE_SETS; s++) begin : g_set
+      assign st_state[s][w]     = way_state[s];
+      assign st_pin_valid[s][w] = way_pin_valid[s];
+      assign st_held[s][w]      = way_held[s];
+      assign st_pref[s][w]      = way_pref[s];
+      assign st_tag[s][w]       = way_tag[s];
+      assign st_ticket[s][w]    = way_ticket[s];
+      assign st_pin[s][w]       = way_pin[s];
+      assign st_stamp[s][w]     = way_stamp[s];
+      assign st_pf_fill[s][w]   = way_pf_fill[s];
     end
   end
 

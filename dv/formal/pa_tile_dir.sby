@@ -24,8 +24,8 @@ flatten
 reach: chformal -remove c:u_prop.*
 # Slot fields, the set copy and the request registers are read only after
 # they are written, so they start from zero rather than from any value.
-setundef -zero -init w:u_half.u_slots.st_tag w:u_half.u_slots.st_ticket w:u_half.u_slots.st_pin w:u_half.u_slots.st_stamp w:u_half.u_slots.st_pf_fill
-setundef -zero -init w:u_half.u_slots.read_ways w:u_half.queue* w:u_half.r_req w:u_half.w_req w:u_half.w_tag w:u_half.last_tag
+setundef -zero -init w:u_half.u_slots.g_way*.u_way.st_tag w:u_half.u_slots.g_way*.u_way.st_ticket w:u_half.u_slots.g_way*.u_way.st_pin w:u_half.u_slots.g_way*.u_way.st_stamp w:u_half.u_slots.g_way*.u_way.st_pf_fill
+setundef -zero -init w:u_half.u_slots.g_way*.u_way.read_way w:u_half.u_queue.queue* w:u_half.u_queue.r_req w:u_half.u_write.w_req w:u_half.u_write.w_tag w:u_half.u_write.last_tag
 # Split word-wide cells so that bits outside the cone of the assertions,
 # such as the debug readback, are removed.
 memory_map

@@ -15,10 +15,13 @@ include $(abspath $(dir $(lastword $(MAKEFILE_LIST)))../config.mk)
 
 export VERILOG_FILES += $(sort $(wildcard $(PA_ROOT)/syn/pnr/pa_*_flat.sv))
 
-# The directory, its half and the tile store are built at the reduced
-# configuration, whose smaller slot count shrinks their state and banks. Set
-# PA_PNR_REDUCED to 0 or 1 to override the default of a unit.
-PA_PNR_REDUCED_UNITS := pa_tile_dir_flat pa_tile_dir_half_flat pa_tile_store_flat
+# The directory, its half, the parts of the directory and the tile store are
+# built at the reduced configuration, whose smaller slot count shrinks their
+# state and banks. Set PA_PNR_REDUCED to 0 or 1 to override the default of a
+# unit.
+PA_PNR_REDUCED_UNITS := pa_tile_dir_flat pa_tile_dir_half_flat pa_tile_store_flat \
+  pa_tile_dir_fill_flat pa_tile_dir_queue_flat pa_tile_dir_set_flat pa_tile_dir_way_flat \
+  pa_tile_dir_read_flat pa_tile_dir_write_flat
 PA_PNR_REDUCED       ?= $(if $(filter $(PA_PNR_UNIT),$(PA_PNR_REDUCED_UNITS)),1,0)
 ifeq ($(PA_PNR_REDUCED),1)
   export VERILOG_DEFINES = -D PA_REDUCED
