@@ -385,6 +385,38 @@ is therefore replaced by c_mesh_start_held, a start waiting while the step
 credit stops the walk. The header read FIFO fills only while the AXI engine
 refuses header reads, which unit-hdr_cache does in a directed scenario.
 
+3.8 Behaviour checked at the ports
+----------------------------------
+
+Some specified behaviour is seen only at the ports and registers and has no
+cover point. The cases that check it are listed in the following table.
+
+=============================================== ========================================== ==========================
+Behaviour                                       Check                                      Test
+=============================================== ========================================== ==========================
+DISP_EN cleared in a frame and set again, a     streams idle within 8 clocks, restart at   top-restart_disp_en
+frame that starts with the eye disabled         line 0 and next frame exact, STATUS
+                                                follows DISP_EN, idle eye stream
+Source of 125 x 75 tiles, partial header        every frame exact in clamp and border      top-source_partial
+sectors and block rows, DITHER 3                mode, header cache lines by debug read
+Every base address above 4 GB                   memory answers only at its bits 39:32,     top-address_high
+                                                frames, counters and debug reads as
+                                                specified
+=============================================== ========================================== ==========================
+
+3.9 Limits reached in proofs
+----------------------------
+
+Some limits are reached only by the reach tasks of ``make formal``, at the
+harnesses of the proofs. They are listed in the following table.
+
+============================= ============================================ ==================
+Cover point                   Event                                        Reach task
+============================= ============================================ ==================
+pa_layer_fv.c_limit           16 reads in flight on the tag of layer 1     layer_reach
+pa_sample_fv.c_long_service   quad served 14 clocks after it entered       sample_reach
+============================= ============================================ ==================
+
 4. Measured Results
 ===================
 

@@ -31,6 +31,8 @@ PROOFS=(
   "sample_reach   dv/formal/pa_sample.sby   reach"
   "tile_dir       dv/formal/pa_tile_dir.sby prove"
   "tile_dir_reach dv/formal/pa_tile_dir.sby reach"
+  "layer          dv/formal/pa_layer.sby    prove"
+  "layer_reach    dv/formal/pa_layer.sby    reach"
 )
 
 # Value of an option for one task, from lines such as "bound: depth 48"

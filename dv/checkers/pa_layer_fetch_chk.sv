@@ -42,10 +42,12 @@ module pa_layer_fetch_chk
   localparam int unsigned ReadCountW = $clog2(ReadsMax) + 2;
   localparam int unsigned HeldW = PtrW + 2;
 
+`ifndef FORMAL
   default clocking cb @(posedge clk);
   endclocking
 
   default disable iff (!rst_n);
+`endif
 
   // ==========================================================================
   // Reads in flight per layer, counted at the client port
@@ -68,6 +70,17 @@ module pa_layer_fetch_chk
     end
   end
 
+  // The limit is proved at this port, with the read engine free to answer
+  // the reads of each tag at any latency and across tags in any order.
+`ifdef FORMAL
+  for (genvar l = 0; l < NUM_LAYERS; l++) begin : g_limit
+    always_comb begin
+      if (rst_n) begin
+        a_reads_limit : assert (32'(reads_out[l]) <= ReadsMax);
+      end
+    end
+  end
+`else
   a_tag_layer :
   assert property (req_valid |-> req_tag < RD_TAG_W'(NUM_LAYERS))
   else $error("layer fetch: tag %0d names no layer", req_tag);
@@ -105,7 +118,9 @@ module pa_layer_fetch_chk
     assert property (flush |-> reads_out[l] == '0)
     else $error("layer fetch: flush with layer %0d reads in flight", l + 1);
   end
+`endif
 
+`ifndef FORMAL
   // ==========================================================================
   // FIFO room
   // ==========================================================================
@@ -228,5 +243,6 @@ module pa_layer_fetch_chk
   a_no_write_after_abort :
   assert property ((abort || aborted) |-> ram_we == '0)
   else $error("layer fetch: FIFO written between abort and flush");
+`endif
 
 endmodule

@@ -212,10 +212,12 @@ module pa_sample_fv
       .in_valid   (rec_in.valid),
       .in_ready   (rec_in.ready),
       .in_last    (rec_in.data.last),
+      .in_wait    (rec_in.data.wait_ticket),
+      .in_ticket  (rec_in.data.ticket),
       .in_tag     (rec_in.data.qx[0]),
       .issued     (retire.issued),
-      .completed  (u_sampler.completed),
       .done_valid (fill.done_valid),
+      .done_ticket(fill.done_ticket),
       .block      (store.block),
       .store_write(|store.fill_busy),
       .out_valid  (pix_out.valid),
@@ -258,7 +260,9 @@ module pa_sample_fv
   always_comb begin
     for (int i = 0; i < OutSlots; i++) begin
       samp_quad_t entry;
-      entry = u_sampler.u_out.g_flops.mem[OutPtrW'(u_sampler.u_out.read_pointer+OutPtrW'(i))];
+      entry = u_sampler.u_merge.u_out.g_flops.mem[
+          OutPtrW'(u_sampler.u_merge.u_out.read_pointer+OutPtrW'(i))
+      ];
       place_quad[i] = i < int'(u_sampler.out_count);
       place_tag[i] = entry.qx[0];
     end
@@ -266,15 +270,17 @@ module pa_sample_fv
     for (int s = 0; s < FilterStages; s++) begin
       int stage;
       stage = FilterStages - 1 - s;
-      place_quad[OutSlots+s] = u_sampler.filt_valid[stage] && u_sampler.filt_info[stage].last;
-      place_tag[OutSlots+s] = u_sampler.filt_info[stage].qx[0];
+      place_quad[OutSlots+s] = u_sampler.u_merge.filt_valid[stage]
+          && u_sampler.u_merge.filt_info[stage].last;
+      place_tag[OutSlots+s] = u_sampler.u_merge.filt_info[stage].qx[0];
     end
-    place_quad[OutSlots+FilterStages]   = u_sampler.win_valid && u_sampler.win_info.last;
-    place_tag[OutSlots+FilterStages]    = u_sampler.win_info.qx[0];
-    place_quad[OutSlots+FilterStages+1] = u_sampler.read_valid && u_sampler.read_info.last;
-    place_tag[OutSlots+FilterStages+1]  = u_sampler.read_info.qx[0];
+    place_quad[OutSlots+FilterStages] = u_sampler.u_merge.win_valid
+        && u_sampler.u_merge.win_info.last;
+    place_tag[OutSlots+FilterStages] = u_sampler.u_merge.win_info.qx[0];
+    place_quad[OutSlots+FilterStages+1] = u_sampler.read_valid && u_sampler.u_merge.read_info.last;
+    place_tag[OutSlots+FilterStages+1] = u_sampler.u_merge.read_info.qx[0];
     place_quad[OutSlots+FilterStages+2] = u_sampler.head_valid && u_sampler.head.last;
-    place_tag[OutSlots+FilterStages+2]  = u_sampler.head.qx[0];
+    place_tag[OutSlots+FilterStages+2] = u_sampler.head.qx[0];
 
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       quad_rec_t entry;
@@ -301,9 +307,10 @@ module pa_sample_fv
     end
   end
 
-  assign out_pointers_ok = u_sampler.u_out.count <= OutSlots &&
-      u_sampler.u_out.write_pointer
-      == OutPtrW'(u_sampler.u_out.read_pointer + OutPtrW'(u_sampler.u_out.count));
+  assign out_pointers_ok = u_sampler.u_merge.u_out.count <= OutSlots &&
+      u_sampler.u_merge.u_out.write_pointer
+      == OutPtrW'(u_sampler.u_merge.u_out.read_pointer
+                  + OutPtrW'(u_sampler.u_merge.u_out.count));
   assign queue_pointers_ok = u_queue.u_fifo.count <= QUEUE_DEPTH &&
       u_queue.u_fifo.write_pointer
       == QueuePtrW'(u_queue.u_fifo.read_pointer + QueuePtrW'(u_queue.u_fifo.count));
@@ -317,6 +324,8 @@ module pa_sample_fv
       a_out_pointers : assert (out_pointers_ok);
       a_queue_pointers : assert (queue_pointers_ok);
       a_out_credit : assert (out_credit_ok);
+      a_completions : assert (u_prop.completions == completed);
+      a_ticket_window : assert (ticket_t'(issued - completed) <= ticket_t'(TICKETS));
     end
   end
 
