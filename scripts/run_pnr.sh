@@ -11,29 +11,35 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 # Units
 # ============================================================================
 # Every unit of the eye and the shared units, largest first by synthesized
-# cell count. Units under 40,000 cells are laid out whole. The decoder, the
-# compositor and the mesh lane are single modules past that size and are
-# laid out whole as well. The tile store is built at the reduced
-# configuration, and so is the directory, which is laid out as one of its
-# two halves. The coordinate generator is laid out as its homography
-# evaluator, mesh lane and one lane each of the reciprocal, the perspective
-# divider and the two splits by N. The scan-ahead generator is laid out as
-# its probe box and request filter, the demand lookup as its window stage,
-# and the sampler as one bilinear filter. The probe box (45,654 cells, of
-# which 23,358 lie outside its reciprocals and multipliers) and the
-# directory half (44,306) are only just past the limit and are laid out
-# whole.
+# cell count. Units under 40,000 cells are laid out whole. Larger units are
+# laid out as their sub-units, with one instance of each replicated lane: the
+# coordinate generator as its control, delay line, sum, output, homography
+# axis and denominator, reciprocal, divider lane, split by N and the parts of
+# its mesh walk and mesh lane; the scan-ahead generator, the lookup, the
+# sampler, the decoder, the compositor and the directory likewise. The
+# directory parts and the tile store are built at the reduced configuration.
 #
 # Units past 20,000 cells run one at a time with the whole memory cap, units
 # of 10,000 to 20,000 two at a time and smaller units three at a time, each
-# with its share of the cap.
-PNR_LARGE_DEFAULT="pa_decomp_flat pa_compositor_flat pa_mesh_lane_flat pa_scan_box_flat
-  pa_tile_dir_half_flat pa_hom_eval_flat pa_shared_flat pa_hdr_cache_flat pa_persp_div_flat
-  pa_scan_issue_flat pa_tile_store_flat"
-PNR_MEDIUM_DEFAULT="pa_layer_fetch_flat pa_tile_window_flat pa_mesh_fetch_flat pa_sample_queue_flat"
-PNR_SMALL_DEFAULT="pa_nsplit_flat pa_fill_ring_flat pa_mesh_split_flat pa_counters_flat
-  pa_recip_flat pa_bilinear_flat pa_axi_rd_flat pa_out_fifo_flat pa_dbg_route_flat
-  pa_cache_dbg_flat pa_frame_ctrl_flat"
+# with its share of the cap. Detailed routing of a unit of about 19,000 cells
+# takes about 6 GB with three threads, so the shares must not be cut below
+# the defaults.
+PNR_LARGE_DEFAULT="pa_shared_flat pa_decomp_row_flat pa_hdr_cache_flat pa_persp_div_flat
+  pa_tile_store_flat pa_tile_gather_flat"
+PNR_MEDIUM_DEFAULT="pa_layer_fetch_flat pa_tile_sched_flat pa_tile_window_flat pa_decomp_bufs_flat
+  pa_scan_box_hom_flat pa_tile_rtt_flat pa_scan_fifo_flat pa_mesh_fetch_flat
+  pa_mesh_lane_pixel_flat pa_hom_axis_flat pa_sample_queue_flat pa_compositor_ctrl_flat
+  pa_scan_box_end_flat pa_sample_window_flat pa_compositor_pixel_flat pa_sample_merge_flat
+  pa_scan_half_flat"
+PNR_SMALL_DEFAULT="pa_nsplit_flat pa_coord_out_flat pa_fill_ring_flat pa_mesh_split_flat
+  pa_decomp_tile_flat pa_mesh_records_flat pa_hom_w_flat pa_decomp_pixel_flat pa_counters_flat
+  pa_tile_record_flat pa_scan_filter_flat pa_coord_delay_flat pa_scan_box_mesh_flat
+  pa_tile_dir_way_flat pa_tile_dir_read_flat pa_recip_flat pa_bilinear_flat pa_sample_issue_flat
+  pa_axi_rd_flat pa_scan_walk_flat pa_tile_match_flat pa_out_fifo_flat pa_coord_ctl_flat
+  pa_tile_dir_write_flat pa_mesh_blend_flat pa_scan_box_tile_flat pa_dbg_route_flat
+  pa_sample_taps_flat pa_tile_dir_fill_flat pa_coord_sum_flat pa_mesh_lane_step_flat
+  pa_tile_dir_queue_flat pa_decomp_ctrl_flat pa_cache_dbg_flat pa_mesh_walk_seq_flat
+  pa_frame_ctrl_flat pa_tile_dir_set_flat"
 
 PNR_UNITS=${PNR_UNITS:-"$PNR_LARGE_DEFAULT $PNR_MEDIUM_DEFAULT $PNR_SMALL_DEFAULT"}
 PNR_MEM_TOTAL=${PNR_MEM_TOTAL:-21474836480}
