@@ -4,7 +4,8 @@
 # ============================================================================
 
 # Usage: scripts/run_gates.sh [synth] [window] [reset], all three by default.
-# A step run on its own uses the netlist of an earlier synth step.
+# A step run on its own uses the netlist of an earlier synth step, or the one
+# named by GATES_NETLIST.
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -17,9 +18,15 @@ mem_limit=${GATES_MEM_LIMIT:-8589934592}
 cores=${GATES_CORES:-2}
 jobs=${VERILATOR_JOBS:-2}
 window_timeout=${GATES_WINDOW_TIMEOUT:-43200}
+# The unit libraries of the window model hold about 2 GB of generated C++,
+# which gcc compiles at -O1 in about three hours on two jobs and at -O0 in
+# about a quarter of that. The libraries keep their precompiled headers, so
+# a change of GATES_LIBRARY_OPT needs an empty hier/lib folder.
+library_opt=${GATES_LIBRARY_OPT:--O0}
 reset_timeout=${GATES_RESET_TIMEOUT:-7200}
 macro_models=${GATES_MACRO_MODELS:-$root/dv/unit/ram_map/pa_macro_models.sv}
 defines=+define+PA_REDUCED
+mem_cap_kb=$((mem_limit / 1024))
 
 steps=("$@")
 [ ${#steps[@]} -gt 0 ] || steps=(synth window reset)
@@ -43,8 +50,38 @@ flow=(make --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/gates/c
   WORK_HOME="$work" PA_SYNTH_TOP="$top" NUM_CORES="$cores")
 results=$("${flow[@]}" print-RESULTS_DIR | sed -n 's/^RESULTS_DIR: //p')
 [ -n "$results" ] || fail "the flow does not report its results folder"
-netlist=$results/1_2_yosys.v
+netlist=${GATES_NETLIST:-$results/1_2_yosys.v}
 mkdir -p "$work"
+
+# ============================================================================
+# Memory guard
+# ============================================================================
+# A gate-level build of the full netlist outgrows the machine, and the OOM
+# killer would then pick any process of the host. The command therefore runs
+# in a session of its own with every process capped at GATES_MEM_LIMIT of
+# address space, and the summed resident memory of the session is sampled
+# every two seconds. The session is stopped once the sum passes the same
+# limit, so that two parallel jobs cannot exceed it together. The peak sum in
+# kB is written to the file named first.
+run_capped() {
+  local peak_file=$1
+  shift
+  setsid prlimit --as="$mem_limit" "$@" &
+  local session=$! peak=0 total status=0
+  while kill -0 "$session" 2> /dev/null; do
+    total=$(ps -s "$session" -o rss= | awk '{ sum += $1 } END { print sum + 0 }')
+    [ "$total" -le "$peak" ] || peak=$total
+    if [ "$total" -gt "$mem_cap_kb" ]; then
+      echo "gates: stopping session $session at $((total / 1024)) MB resident"
+      kill -- -"$session" 2> /dev/null || true
+    fi
+    echo "$peak" > "$peak_file"
+    sleep 2
+  done
+  wait "$session" || status=$?
+  echo "$peak" > "$peak_file"
+  return "$status"
+}
 
 # ============================================================================
 # Synthesis
@@ -84,41 +121,106 @@ check_models() {
 # and +verilator+rand+reset+2 from run_case.sh), because Icarus would take
 # many hours for two frames of the window. The testbench is that of the RTL
 # cases, without the bound checkers, which name RTL signals.
+#
+# A flat Verilation of the whole netlist does not fit in memory, and neither
+# does --hierarchical, because every block run of it parses the whole file
+# list again. The netlist is therefore Verilated hierarchically by hand, every
+# unit module into a library of its own (--lib-create) that parses only its
+# own module and the wrappers of its child units. The eye library serves both
+# instances. Verilator writes escaped module and port names of a Yosys netlist
+# unchanged into those wrappers, where they do not parse, so
+# scripts/gates_hier.py first copies the netlist into the build folder with
+# plain names, one file per module, and writes the make rules of the
+# libraries. The top-level model then takes the top module, the wrappers and
+# the libraries, and the case runs on it.
 step_window() {
-  local list=$work/window.f
+  local list=$work/window.f hier=$work/hier build=$work/window
+  local block_flags=(--timing --assert -Wno-fatal --x-assign unique --x-initial unique
+    --timescale 1ps/1ps "$defines")
+  local seconds peak sum
   [ -s "$netlist" ] || fail "no netlist $netlist, run the synth step first"
   check_models
+  /usr/bin/python3 scripts/gates_hier.py "$netlist" "$hier" > "$work/hier.log" 2>&1 ||
+    { cat "$work/hier.log"; fail "renamed netlist copy, see $work/hier.log"; }
+  cat "$work/hier.log"
+
+  # Unit libraries
+  echo "gates: building the unit libraries in $hier/lib"
+  run_capped "$work/window_lib.peak" /usr/bin/time -o "$work/window_lib.time" -f "%e %M" \
+    make --no-print-directory -f "$hier/blocks.mk" -j "$jobs" \
+    BLOCK_FLAGS="${block_flags[*]}" SUPPORT_FILES="${cell_models[*]} $macro_models" \
+    COMPILE_FLAGS="OPT_FAST=$library_opt OPT_SLOW=-O0" \
+    > "$work/window_lib.log" 2>&1 ||
+    { tail -30 "$work/window_lib.log"; fail "unit libraries, see $work/window_lib.log"; }
+  read -r seconds peak < "$work/window_lib.time"
+  sum=$(cat "$work/window_lib.peak")
+  echo "gates: libraries built in $seconds s, largest process $((peak / 1024)) MB," \
+    "session peak $((sum / 1024)) MB"
+
+  # Top-level model
   {
-    echo "$netlist"
+    cat "$hier/top.f"
     printf '%s\n' "${cell_models[@]}"
     echo "$macro_models"
     grep -v '^-f ' dv/top/top.f
   } > "$list"
+  local case_env=(PA_TOP_FILELIST="$list" PA_TOP_BUILD="$build" PA_TOP_DEFINES="$defines"
+    PA_COVERAGE=0 PA_TOP_BUILD_JOBS="$jobs" PA_TOP_TIMEOUT="$window_timeout")
+  echo "gates: building the top-level model in $build"
+  mkdir -p "$build"
+  run_capped "$work/window_build.peak" /usr/bin/time -o "$work/window_build.time" -f "%e %M" \
+    env "${case_env[@]}" dv/top/run_case.sh --build ||
+    { tail -20 "$build/build.log"; fail "top-level model build, see $build/build.log"; }
+  read -r seconds peak < "$work/window_build.time"
+  sum=$(cat "$work/window_build.peak")
+  echo "gates: top level built in $seconds s, largest process $((peak / 1024)) MB," \
+    "session peak $((sum / 1024)) MB"
+
+  # Case
   echo "gates: case $case_name on the netlist"
-  PA_TOP_FILELIST=$list PA_TOP_BUILD=$work/window PA_TOP_DEFINES=$defines PA_COVERAGE=0 \
-    PA_TOP_BUILD_JOBS=$jobs PA_TOP_TIMEOUT=$window_timeout \
-    dv/top/run_case.sh "$case_name" || fail "case $case_name on the netlist"
+  run_capped "$work/window_case.peak" /usr/bin/time -o "$work/window_case.time" -f "%e %M" \
+    env "${case_env[@]}" PA_TOP_PREBUILT=1 dv/top/run_case.sh "$case_name" ||
+    fail "case $case_name on the netlist"
+  read -r seconds peak < "$work/window_case.time"
+  echo "gates: case ran in $seconds s with a peak of $((peak / 1024)) MB"
 }
 
 # ============================================================================
 # Reset test from X
 # ============================================================================
-# Icarus starts every flop and RAM bit at X.
+# Icarus starts every flop and RAM bit at X. Specify blocks stay off
+# (-gno-specify, the default, named here because -gspecify takes about 2.6
+# times the memory). Icarus elaborates every cell instance of the platform
+# models in full, at about 10 kB per cell in the compiler, so the reduced
+# netlist of 2.3 million cells needs about 23 GB. Under a smaller limit the
+# build fails with bad_alloc instead of starting the OOM killer.
 step_reset() {
-  local dir=$work/reset
+  local dir=$work/reset seconds peak sum
   [ -s "$netlist" ] || fail "no netlist $netlist, run the synth step first"
   command -v iverilog > /dev/null || fail "missing tool iverilog"
   check_models
   mkdir -p "$dir"
   echo "gates: reset test of the netlist in Icarus"
-  iverilog -g2012 -o "$dir/tb.vvp" -s tb_gates_reset \
+  run_capped "$dir/build.peak" /usr/bin/time -o "$dir/build.time" -f "%e %M" \
+    iverilog -g2012 -gno-specify -o "$dir/tb.vvp" -s tb_gates_reset \
     dv/gates/pa_gates_axi.sv dv/gates/tb_gates_reset.sv \
     "$netlist" "${cell_models[@]}" "$macro_models" > "$dir/build.log" 2>&1 ||
-    { grep -v "sorry: ifnone" "$dir/build.log" | head -20; fail "Icarus build, see $dir/build.log"; }
+    {
+      grep -v "sorry: ifnone" "$dir/build.log" | head -20
+      fail "Icarus build with a session peak of $(($(cat "$dir/build.peak") / 1024)) MB" \
+        "under a limit of $((mem_limit >> 20)) MB, see $dir/build.log"
+    }
+  read -r seconds peak < <(tail -1 "$dir/build.time")
+  sum=$(cat "$dir/build.peak")
+  echo "gates: Icarus build took $seconds s, largest process $((peak / 1024)) MB," \
+    "session peak $((sum / 1024)) MB"
+
   local start=$SECONDS status=0
-  timeout "$reset_timeout" vvp -n "$dir/tb.vvp" > "$dir/sim.log" 2>&1 || status=$?
+  run_capped "$dir/sim.peak" timeout "$reset_timeout" vvp -n "$dir/tb.vvp" > "$dir/sim.log" 2>&1 ||
+    status=$?
   grep -E "^reset test|^ERROR|^RESET" "$dir/sim.log" | head -60
-  echo "gates: reset test ran $((SECONDS - start)) s"
+  echo "gates: reset test ran $((SECONDS - start)) s with a session peak of" \
+    "$(($(cat "$dir/sim.peak") / 1024)) MB"
   [ "$status" -ne 124 ] || fail "reset test timed out after $reset_timeout s"
   grep -q "^RESET PASS" "$dir/sim.log" || fail "reset test, see $dir/sim.log"
 }

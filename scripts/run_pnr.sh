@@ -22,8 +22,9 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 # Units past 20,000 cells run one at a time with the whole memory cap, units
 # of 10,000 to 20,000 two at a time and smaller units three at a time, each
 # with its share of the cap. Detailed routing of a unit of about 19,000 cells
-# takes about 6 GB with three threads, so the shares must not be cut below
-# the defaults.
+# takes about 6 GB with three threads, so a share must not fall below that of
+# the defaults. PNR_MEDIUM_JOBS and PNR_SMALL_JOBS run fewer units side by side
+# when the machine also runs other work.
 PNR_LARGE_DEFAULT="pa_shared_flat pa_decomp_row_flat pa_hdr_cache_flat pa_persp_div_flat
   pa_tile_store_flat pa_tile_gather_flat"
 PNR_MEDIUM_DEFAULT="pa_layer_fetch_flat pa_tile_sched_flat pa_tile_window_flat pa_decomp_bufs_flat
@@ -45,6 +46,8 @@ PNR_UNITS=${PNR_UNITS:-"$PNR_LARGE_DEFAULT $PNR_MEDIUM_DEFAULT $PNR_SMALL_DEFAUL
 PNR_MEM_TOTAL=${PNR_MEM_TOTAL:-21474836480}
 PNR_LARGE_CORES=${PNR_LARGE_CORES:-6}
 PNR_CORES=${PNR_CORES:-2}
+PNR_MEDIUM_JOBS=${PNR_MEDIUM_JOBS:-2}
+PNR_SMALL_JOBS=${PNR_SMALL_JOBS:-3}
 PNR_WORK=${PNR_WORK:-$root/build/pnr}
 PYTHON=${PYTHON:-/usr/bin/python3}
 
@@ -131,8 +134,8 @@ run_group() {
 }
 
 run_group 1 "$PNR_LARGE_CORES" "${large[@]}"
-run_group 2 "$PNR_CORES" "${medium[@]}"
-run_group 3 "$PNR_CORES" "${small[@]}"
+run_group "$PNR_MEDIUM_JOBS" "$PNR_CORES" "${medium[@]}"
+run_group "$PNR_SMALL_JOBS" "$PNR_CORES" "${small[@]}"
 
 # ============================================================================
 # Report check
