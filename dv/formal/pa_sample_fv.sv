@@ -330,6 +330,172 @@ module pa_sample_fv
   end
 
   // ==========================================================================
+  // Service deadline
+  // ==========================================================================
+  // Every place is given the latest clock, counted from now, by which its
+  // quad leaves, and the head and queue records the latest clock by which
+  // they issue. A quad leaves at most READY_GAP clocks after the quad ahead
+  // of it, and at most READY_GAP - 1 clocks after it reaches the output
+  // buffer, Stages clocks after its issue. A record issues at the earliest
+  // one clock after the record ahead of it, and only once its ticket has
+  // completed and the output buffer has room. Every estimate falls by at
+  // least one in each clock, except that the head may be held in a clock in
+  // which a fill writes the store, and such clocks do not add to the age.
+  localparam int unsigned HeadPlace = OutSlots + Stages - 1;
+  localparam int unsigned TicketReach = 16;
+
+  typedef logic [6:0] clocks_t;
+  typedef logic [$clog2(OutSlots+QUEUE_DEPTH+2)-1:0] holder_t;
+
+  logic    [Places-1:0] place_record;
+  logic    [Places-1:0] place_wait;
+  ticket_t [Places-1:0] place_ticket;
+  clocks_t [Places-1:0] place_issue;
+  clocks_t [Places-1:0] place_exit;
+  logic    [Places-1:0] place_recent;
+  clocks_t              watch_exit;
+  logic                 watch_in_time;
+  logic                 tickets_recent;
+  logic                 fill_age_ok;
+
+  always_comb begin
+    place_record = '0;
+    place_wait   = '0;
+    place_ticket = '0;
+
+    place_record[HeadPlace] = u_sampler.head_valid;
+    place_wait[HeadPlace]   = u_sampler.head.wait_ticket;
+    place_ticket[HeadPlace] = u_sampler.head.ticket;
+
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      quad_rec_t entry;
+      entry = u_queue.u_fifo.g_flops.mem[QueuePtrW'(u_queue.u_fifo.read_pointer+QueuePtrW'(i))];
+      place_record[HeadPlace+1+i] = i < int'(u_queue.u_fifo.count);
+      place_wait[HeadPlace+1+i]   = entry.wait_ticket;
+      place_ticket[HeadPlace+1+i] = entry.ticket;
+    end
+  end
+
+  always_comb begin
+    clocks_t     last_issue;
+    clocks_t     last_exit;
+    logic        quad_ahead;
+    holder_t     holders;
+    quad_count_t quads_seen;
+
+    last_issue = '0;
+    last_exit  = '0;
+    quad_ahead = 1'b0;
+    holders    = holder_t'(u_sampler.in_flight) + holder_t'(u_sampler.out_count);
+    quads_seen = '0;
+    watch_exit = '0;
+
+    for (int p = 0; p < Places; p++) begin
+      clocks_t own;
+      clocks_t ticket_wait;
+      clocks_t credit_wait;
+      ticket_t position;
+
+      // Issue of head and queue records
+      position    = place_ticket[p] - completed;
+      ticket_wait = '0;
+      credit_wait = '0;
+      if (place_wait[p] && position < ticket_t'(issued - completed)) begin
+        ticket_wait = clocks_t'((32'(position) + 1) * (FILL_BOUND + 1)) - clocks_t'(oldest_age);
+      end
+      if (holders >= holder_t'(OutSlots)) begin
+        credit_wait = clocks_t'(READY_GAP) * (clocks_t'(holders) - clocks_t'(OutSlots - 1))
+            - clocks_t'(ready_gap);
+      end
+
+      place_issue[p] = '0;
+      if (p >= HeadPlace && place_record[p]) begin
+        place_issue[p] = (p == HeadPlace) ? '0 : last_issue + 1'b1;
+        if (ticket_wait > place_issue[p]) begin
+          place_issue[p] = ticket_wait;
+        end
+        if (credit_wait > place_issue[p]) begin
+          place_issue[p] = credit_wait;
+        end
+        last_issue = place_issue[p];
+        holders    = holders + 1'b1;
+      end
+
+      // Exit of quads
+      if (p < OutSlots) begin
+        own = clocks_t'(READY_GAP - 1) - clocks_t'(ready_gap);
+      end else if (p < HeadPlace) begin
+        own = clocks_t'(p - OutSlots + READY_GAP);
+      end else begin
+        own = place_issue[p] + clocks_t'(Stages + READY_GAP - 1);
+      end
+
+      place_exit[p] = own;
+      if (quad_ahead && last_exit + clocks_t'(READY_GAP) > own) begin
+        place_exit[p] = last_exit + clocks_t'(READY_GAP);
+      end
+
+      if (place_quad[p]) begin
+        if (quads_seen == watch_place) begin
+          watch_exit = place_exit[p];
+        end
+        last_exit  = place_exit[p];
+        quad_ahead = 1'b1;
+        quads_seen = quads_seen + 1'b1;
+      end
+    end
+  end
+
+  // A waiting record's ticket lies behind the next ticket, by fewer tickets
+  // the longer the record may still wait, so a completed ticket cannot come
+  // back into the window while the record is held.
+  always_comb begin
+    for (int p = 0; p < Places; p++) begin
+      ticket_t behind;
+      behind = issued - place_ticket[p];
+      place_recent[p] = !place_record[p] || !place_wait[p] || (behind != '0 &&
+          32'(behind) + 32'(place_issue[p]) <= TicketReach + 32'(ticket_t'(issued - completed)));
+    end
+  end
+
+  assign tickets_recent = &place_recent;
+  assign fill_age_ok    = 32'(oldest_age) <= FILL_BOUND;
+  assign watch_in_time  = !u_prop.watching || 32'(u_prop.watch_age) + 32'(watch_exit) < u_prop.BOUND;
+
+`ifdef FORMAL
+  always_comb begin
+    if (rst_n) begin
+      a_watch_in_time : assert (watch_in_time);
+      a_tickets_recent : assert (tickets_recent);
+      a_fill_age : assert (fill_age_ok);
+      a_sampler_completed : assert (u_sampler.completed == completed);
+    end
+  end
+`else
+  a_watch_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) watch_in_time)
+  else
+    $error(
+        "pa_sample_fv: quad %0d aged %0d may still wait %0d clocks",
+        u_prop.watch_index,
+        u_prop.watch_age,
+        watch_exit
+    );
+
+  a_tickets_recent :
+  assert property (@(posedge clk) disable iff (!rst_n) tickets_recent)
+  else $error("pa_sample_fv: waiting record's ticket outside the recent window");
+
+  a_fill_age :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_age_ok)
+  else $error("pa_sample_fv: oldest fill aged %0d", oldest_age);
+
+  a_sampler_completed :
+  assert property (@(posedge clk) disable iff (!rst_n) u_sampler.completed == completed)
+  else $error("pa_sample_fv: sampler counts %0d completions of %0d", u_sampler.completed, completed);
+`endif
+
+  // ==========================================================================
   // Reach
   // ==========================================================================
   always_comb begin
