@@ -402,6 +402,27 @@ sectors and block rows, DITHER 3                mode, header cache lines by debu
 Every base address above 4 GB                   memory answers only at its bits 39:32,     top-address_high
                                                 frames, counters and debug reads as
                                                 specified
+IRQ_ENABLE of 0x40, 0x80, 0x00 and 0x17 while   irq_eye follows status and enable at each  top-irq_enable
+tile and header errors arrive                   poll and stays low with every enable
+                                                clear, a W1C clears only its bits, status
+                                                bits match the failed reads
+W1C of SLICE_LATCH around the latch cycle       the last W1C clock that keeps the bit is   top-irq_w1c_latch
+                                                one after the last latched commit clock
+LATCH_LEAD 1 and 259 (1.33 lines), commits      every latch within 8 display clocks of     top-latch_lead_min,
+across the latch                                its event, legal tags, frames exact or     top-latch_lead_short
+                                                exact up to an underflow
+PREFETCH.LEAD 0                                 prefetch counters zero, no tile or header  top-prefetch_zero
+                                                read before the latch of slice 0, frames
+                                                exact or exact up to an underflow
+EXOKAY on tile, header, mesh, layer and debug   frames, counters, status and debug reads   top-axi_exokay
+reads, mixed with failed beats                  as without EXOKAY
+Layer strides of 0, below, equal to and above   frames exact, every visible quad read      top-layer_stride
+the row, odd positions and sizes                once per row at its own address
+Source sampled past every edge, out of range    every frame exact in clamp and border      top-source_outside
+and with W below 1/16                           mode
+Reduced build with a lens mesh and two layers   frames exact or exact up to an underflow,  top-layer_mesh_reduced
+                                                counters and debug reads of the reduced
+                                                caches
 =============================================== ========================================== ==========================
 
 3.9 Limits reached in proofs

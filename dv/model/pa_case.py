@@ -19,7 +19,7 @@ REPOSITORY = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__f
 DEFAULT_CONTENT = os.path.join(REPOSITORY, 'build', 'content')
 
 PASS_THROUGH = ('disp', 'frames', 'pose', 'commit_lead', 'axi', 'err', 'stall', 'reset',
-                'expect', 'toggle', 'shadow', 'commit_swap', 'amplify', 'restart')
+                'expect', 'toggle', 'shadow', 'commit_swap', 'amplify', 'restart', 'irq', 'w1c')
 EXTRA_REGISTERS = ('PREFETCH',)
 DEFAULT_PREFETCH = 4
 
@@ -184,7 +184,15 @@ def parse_line(case, key, words):
     elif key == 'dither':
         eye.dither = int(rest[0])
     elif key == 'layer':
-        eye.layers.append(tuple(int(word, 0) for word in rest[:6]))
+        settings = tuple(int(word, 0) for word in rest[:6])
+        stride = None
+        if len(rest) > 6:
+            if rest[6] != 'stride' or len(rest) != 8:
+                raise CaseError('unknown layer option %r' % ' '.join(rest[6:]))
+            stride = int(rest[7], 0)
+            if stride % 32 or not 0 <= stride <= 0xFFE0:
+                raise CaseError('layer stride %d is not a multiple of 32 up to 0xFFE0' % stride)
+        eye.layers.append(settings + (stride,))
     elif key == 'place':
         eye.placement[rest[0]] = int(rest[1], 0)
     elif key == 'warp':
@@ -383,7 +391,14 @@ def build_eye(case, eye, content_directory, rng):
     mesh_base = eye.placement.get('mesh', align(hdr_base + len(header_area), 0x1000))
     layer_base = eye.placement.get('layer', align(mesh_base + 65 * pa_ref.MESH_ROW_BYTES, 0x1000))
     layer_stride = 32 * (hact + 1)
-    layer_end = layer_base + pa_ref.LAYER_COUNT * layer_stride * vact if eye.layers else layer_base
+    layer_area = layer_stride * vact
+    # A layer with its own stride gets an area that holds its rows at that
+    # stride, and every layer of the eye then gets an area of that size
+    for _, _, line, quads, lines, _, stride in eye.layers:
+        if stride is not None:
+            rows = max(0, min(lines, vact - line))
+            layer_area = max(layer_area, align(max(stride, 32 * quads) * rows + 32 * quads, 0x1000))
+    layer_end = layer_base + pa_ref.LAYER_COUNT * layer_area if eye.layers else layer_base
     eb_base = eye.placement.get('eb', align(layer_end, 0x100000))
 
     memory.write(hdr_base, header_area)
@@ -405,20 +420,21 @@ def build_eye(case, eye, content_directory, rng):
         registers.setdefault(name, 0)
     registers['PREFETCH'] = DEFAULT_PREFETCH
     geometry = {}
-    for layer_index, quad_x, line, quads, lines, _ in eye.layers:
-        base = layer_base + (layer_index - 1) * layer_stride * vact
-        geometry[layer_index] = (base, layer_stride, {
+    for layer_index, quad_x, line, quads, lines, _, stride in eye.layers:
+        base = layer_base + (layer_index - 1) * layer_area
+        stride = layer_stride if stride is None else stride
+        geometry[layer_index] = (base, stride, {
             'quad_x': quad_x, 'line': line, 'quads': quads, 'lines': lines})
         prefix = 'LAYER%d_' % layer_index
         registers.update({
             prefix + 'CTRL': 1, prefix + 'BASE_LO': base & 0xFFFFFFE0,
-            prefix + 'BASE_HI': base >> 32, prefix + 'STRIDE': layer_stride,
+            prefix + 'BASE_HI': base >> 32, prefix + 'STRIDE': stride,
             prefix + 'POS': quad_x | (line << 16), prefix + 'SIZE': quads | (lines << 16)})
         # Rows below the active area are never read, and the area of a layer
         # holds only as many rows as the window has lines
         pixels = layer_rows(layer_index, quads, lines)
         for row in range(min(lines, max(0, vact - line))):
-            memory.write(base + row * layer_stride,
+            memory.write(base + row * stride,
                          np.frombuffer(pixels[row].tobytes(), dtype=np.uint8))
     registers.update(eye.registers)
 

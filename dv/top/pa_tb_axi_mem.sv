@@ -20,6 +20,7 @@ package pa_tb_mem_pkg;
   longint mem_beats[EYES][CLIENTS];
   longint mem_failed_reads[EYES][CLIENTS];
   longint mem_failed_beats[EYES][CLIENTS];
+  longint mem_exokay_beats[EYES][CLIENTS];
   int mem_pending[EYES];
   longint mem_busy_ps[EYES];
 
@@ -152,6 +153,7 @@ module pa_tb_axi_mem
       mem_beats[EYE][client] = 0;
       mem_failed_reads[EYE][client] = 0;
       mem_failed_beats[EYE][client] = 0;
+      mem_exokay_beats[EYE][client] = 0;
     end
     mem_pending[EYE] = 0;
     mem_failed_mesh[EYE].delete();
@@ -187,18 +189,19 @@ module pa_tb_axi_mem
     rng = new(seed * 7 + 101 + 64'(EYE));
     if (!$value$plusargs("ar_ready_pct=%d", ar_ready_pct)) ar_ready_pct = 70;
     if (!$value$plusargs("r_idle_pct=%d", r_idle_pct)) r_idle_pct = 0;
-    if (!$value$plusargs("exokay_pct=%d", exokay_pct)) exokay_pct = 0;
+    if (!$value$plusargs("exokay_pct=%d", exokay_pct)) exokay_pct = cfg.exokay_pct;
     path = $sformatf("%s/mem_eye%0d.hex", case_dir, EYE);
     if (EYE == 0) $readmemh(path, mem_eye0);
     else $readmemh(path, mem_eye1);
     tb_note($sformatf(
-            "eye %0d memory loaded from %s, latency %0d to %0d ns, reorder %0b, %s",
+            "eye %0d memory loaded from %s, latency %0d to %0d ns, reorder %0b, %s, EXOKAY %0d %%",
             EYE,
             path,
             cfg.latency_min_ns,
             cfg.latency_max_ns,
             cfg.reorder,
-            cfg.interleave ? "interleave" : "no interleave"
+            cfg.interleave ? "interleave" : "no interleave",
+            exokay_pct
             ));
   end
 
@@ -369,6 +372,7 @@ module pa_tb_axi_mem
     client_e client = client_of_id(current.id);
     resp_e resp = current.resp[current.sent];
     mem_beats[EYE][int'(client)]++;
+    if (resp == RESP_EXOKAY) mem_exokay_beats[EYE][int'(client)]++;
     if (resp == RESP_SLVERR || resp == RESP_DECERR) begin
       mem_failed_beats[EYE][int'(client)]++;
       current.failed = 1'b1;
@@ -478,9 +482,15 @@ module pa_tb_axi_mem
   end
 
   final begin
-    if (case_loaded)
+    if (case_loaded) begin
       $display("eye %0d reads in flight per layer ID, most seen: %0d %0d %0d", EYE,
                mem_layer_peak[EYE][0], mem_layer_peak[EYE][1], mem_layer_peak[EYE][2]);
+      if (exokay_pct > 0)
+        $display("eye %0d EXOKAY beats: tile %0d, header %0d, mesh %0d, layer %0d, debug %0d", EYE,
+                 mem_exokay_beats[EYE][CLIENT_TILE], mem_exokay_beats[EYE][CLIENT_HEADER],
+                 mem_exokay_beats[EYE][CLIENT_MESH], mem_exokay_beats[EYE][CLIENT_LAYER],
+                 mem_exokay_beats[EYE][CLIENT_DEBUG]);
+    end
   end
 
 endmodule

@@ -37,13 +37,21 @@ module pa_tb_cpu
   localparam int OWNER_DEBUG = 12;
   localparam int OWNER_BLANK = 13;
   localparam int OWNER_RESTART = 14;
+  localparam int OWNER_PROBE = 15;
+  localparam int OWNER_ENABLE = 17;
 
   // A commit this far ahead of the display latch event must be latched
   localparam longint LATCH_MARGIN_PS = 8 * DISP_PERIOD_PS;
   localparam longint P = CORE_PERIOD_PS;
   localparam int STAGE_CLOCKS = 48;
   localparam int GRAB_CLOCKS = 8;
+  localparam int HOLD_CLOCKS = 160;
   localparam int ENABLE_SETTLE_CLOCKS = 96;
+  // irq_eye is registered from IRQ_STATUS and IRQ_ENABLE
+  localparam int ENABLE_SETTLE_IRQ = 3;
+  // With an enable other than all bits, IRQ_STATUS is polled at this period
+  localparam int POLL_CLOCKS = 64;
+  localparam bit [31:0] IRQ_LATCH_ONLY = 32'h1 << IRQ_SLICE_LATCH;
 
   class pa_tb_commit_log;
     longint time_ps[$];
@@ -75,6 +83,12 @@ module pa_tb_cpu
   logic core_seen;
   longint core_reset_ps;
 
+  // Interrupt enables as written, and every rising edge of each irq_eye
+  bit [31:0] irq_enable[EYES];
+  longint irq_enable_ps[EYES];
+  longint irq_rises[EYES][$];
+  logic [2:0] irq_history[EYES];
+
   function automatic logic irq_of(int eye);
     return eye == 0 ? irq_eye0 : irq_eye1;
   endfunction
@@ -98,6 +112,9 @@ module pa_tb_cpu
       latch_delay_ps[e] = 0;
       latch_calibrated[e] = 1'b0;
       irq_prev[e] = 1'b0;
+      irq_enable[e] = '0;
+      irq_enable_ps[e] = 0;
+      irq_history[e] = '0;
       counters_cleared[e] = 1'b1;
       pending_commit[e] = 1'b0;
       for (int k = 0; k < COUNTERS; k++) counter_last[e][k] = '0;
@@ -129,15 +146,34 @@ module pa_tb_cpu
         pending_commit[e] = 1'b0;
         restart_counts(e, 1'b1);
         irq_seen[e] = '0;
+        irq_enable[e] = '0;
+        irq_enable_ps[e] = now_ps();
       end
     end
     core_seen = rst_core_n;
 
     for (int e = 0; e < EYES; e++) begin
-      if (irq_of(e) && !irq_prev[e]) irq_rise_ps[e] = now_ps();
+      if (irq_of(e) && !irq_prev[e]) begin
+        irq_rise_ps[e] = now_ps();
+        irq_rises[e].push_back(now_ps());
+      end
       irq_prev[e] = irq_of(e);
+      irq_history[e] = {irq_history[e][1:0], irq_of(e)};
+
+      // No status bit can raise a line whose enables are all clear
+      if (programmed && rst_core_n && core_seen && irq_enable[e] == 0 &&
+          now_ps() - irq_enable_ps[e] > ENABLE_SETTLE_IRQ * P && irq_of(e))
+        tb_error($sformatf("irq_eye%0d high while IRQ_ENABLE is zero", e));
     end
   end
+
+  // First rising edge of an interrupt line in a window
+  function automatic longint irq_rise_in(int eye, longint after_ps, longint until_ps);
+    foreach (irq_rises[eye][i]) begin
+      if (irq_rises[eye][i] > after_ps && irq_rises[eye][i] <= until_ps) return irq_rises[eye][i];
+    end
+    return -1;
+  endfunction
 
   // ==========================================================================
   // APB transfers
@@ -163,7 +199,12 @@ module pa_tb_cpu
     bus_drive(1'b0, 1'b0, 1'b0, paddr, pwdata, 4'h0, pprot);
   endtask
 
+  // Debug reads keep off the bus while a timed access waits for its clock,
+  // because their long runs of transfers would otherwise delay it.
+  bit timed_hold[EYES * 2];
+
   task automatic bus_acquire(int owner);
+    if (owner == OWNER_DEBUG) while (timed_hold.or() != 0) @(posedge clk);
     while (bus_owner != OWNER_NONE && bus_owner != owner) @(posedge clk);
     bus_owner = owner;
   endtask
@@ -382,6 +423,8 @@ module pa_tb_cpu
       reg_write(base + EYE_COMMIT, 32'h1, ok);
       reg_write(base + EYE_IRQ_ENABLE, IRQ_ALL, ok);
       if (!ok) return;
+      irq_enable[e] = IRQ_ALL;
+      irq_enable_ps[e] = now_ps();
 
       // A core reset leaves the identity pose with tag 0 committed
       commits[e].time_ps.delete();
@@ -499,6 +542,45 @@ module pa_tb_cpu
                ));
   endfunction
 
+  // With SLICE_LATCH the only enabled bit, the rise of irq_eye dates the
+  // latch cycle to a clock: it lies 2 clocks before the rise, because the
+  // status bit is set at the end of the latch cycle and irq_eye is
+  // registered from it. The latch must follow the display event of the
+  // slice by the crossing alone, which LATCH_MARGIN_PS bounds.
+  function automatic void check_latch_time(int eye, int frame, int slice, longint event_ps);
+    longint rise;
+    longint delay;
+    // Before the first start of frame the display position is an estimate
+    if (irq_enable[eye] != IRQ_LATCH_ONLY || irq_enable_ps[eye] > event_ps - 64 * P ||
+        !disp_anchored)
+      return;
+    rise = irq_rise_in(eye, event_ps - 16 * P, event_ps + 64 * P);
+    if (rise < 0) begin
+      tb_error($sformatf(
+               "eye %0d frame %0d slice %0d: no SLICE_LATCH interrupt within 64 clocks of the latch event",
+               eye,
+               frame,
+               slice
+               ));
+      return;
+    end
+    delay = rise - 2 * P - event_ps;
+    $fwrite(checks_fd[eye], "%0d latch slice %0d cycle %0d ps after the display event\n", frame,
+            slice, delay);
+    // Timed accesses of later slices are placed from the latest latch
+    latch_delay_ps[eye] = delay;
+    latch_calibrated[eye] = 1'b1;
+    if (delay < -DISP_PERIOD_PS - P || delay > LATCH_MARGIN_PS + P)
+      tb_error($sformatf(
+               "eye %0d frame %0d slice %0d latched %0d ps after its display event, LATCH_LEAD %0d",
+               eye,
+               frame,
+               slice,
+               delay,
+               tb_case.lead
+               ));
+  endfunction
+
   task automatic service_latch(int eye, longint read_ps, output bit ok);
     bit [31:0] entry[2];
     int frame = disp_frame;
@@ -539,6 +621,7 @@ module pa_tb_cpu
       end
       if (irq_rise_ps[eye] > event_ps && irq_rise_ps[eye] - P < bound_ps)
         bound_ps = irq_rise_ps[eye] - P;
+      check_latch_time(eye, frame, slice, event_ps);
 
       // Latch cycle estimate for placing commits, from a clean interrupt edge
       if (!latch_calibrated[eye] && irq_rise_ps[eye] > event_ps &&
@@ -554,21 +637,47 @@ module pa_tb_cpu
     end
   endtask
 
+  // Bits read from IRQ_STATUS and cleared: latches, underflows, frame starts
+  task automatic take_status(int eye, bit [31:0] status, longint read_ps, output bit ok);
+    ok = 1'b1;
+    irq_seen[eye] |= status[7:0];
+    if (status[IRQ_SLICE_LATCH]) service_latch(eye, read_ps, ok);
+    if (ok && status[IRQ_UNDERFLOW]) begin
+      int frame = active_line() < 0 ? disp_frame - 1 : disp_frame;
+      underflow_irqs[frame_key(eye, frame)]++;
+      tb_note($sformatf("eye %0d UNDERFLOW interrupt in frame %0d", eye, frame));
+    end
+    if (ok && status[IRQ_FRAME_START] && irq_rise_ps[eye] >= frame_start_time(disp_frame))
+      frame_irq_ps[frame_key(eye, disp_frame)] = irq_rise_ps[eye];
+    if (ok && (status & 32'h3E) != 0) tb_note($sformatf("eye %0d IRQ_STATUS %h", eye, status));
+  endtask
+
+  // With every bit enabled the service runs on the interrupt. Otherwise it
+  // polls, and then clears a random part of the bits first and reads again:
+  // a W1C write may clear only the bits written.
   task automatic isr(int eye);
     bit ok;
     bit [31:0] status;
+    bit [31:0] again;
+    bit [31:0] part;
     logic irq_before;
     logic irq_after;
+    logic [2:0] irq_around;
     longint read_ps;
     bit expected;
+    int idle = 0;
     forever begin
       @(posedge clk);
-      if (!programmed || !rst_core_n || !irq_of(eye)) continue;
+      if (!programmed || !rst_core_n) continue;
+      idle++;
+      if (!irq_of(eye) && (irq_enable[eye] == IRQ_ALL || idle < POLL_CLOCKS)) continue;
+      idle = 0;
       bus_acquire(OWNER_ISR + eye);
 
       reg_read(eye_base(eye) + EYE_IRQ_STATUS, status, ok);
       read_ps = now_ps();
       irq_before = irq_of(eye);
+      irq_around = irq_history[eye];
       @(posedge clk);
       irq_after = irq_of(eye);
       if (!ok) begin
@@ -576,26 +685,216 @@ module pa_tb_cpu
         continue;
       end
 
-      // irq_eye follows status and enable through one register
-      expected = (status & IRQ_ALL) != 0;
-      if (irq_before != expected && irq_after != expected)
-        tb_error($sformatf("irq_eye%0d is %0b while IRQ_STATUS reads %h", eye, irq_after, status));
+      // irq_eye follows status and enable through one register. An event
+      // can land between the clock whose status the read returns and the
+      // samples of irq_eye, and an event only sets bits, so a poll also
+      // accepts the samples of the clocks before the access phase.
+      expected = (status & irq_enable[eye]) != 0;
+      if (irq_enable[eye] != IRQ_ALL && irq_around[1:0] != {2{!expected}}) irq_before = expected;
+      if (now_ps() - irq_enable_ps[eye] > ENABLE_SETTLE_IRQ * P && irq_before != expected &&
+          irq_after != expected)
+        tb_error($sformatf(
+                 "irq_eye%0d is %0b while IRQ_STATUS reads %h and IRQ_ENABLE %h",
+                 eye,
+                 irq_after,
+                 status,
+                 irq_enable[eye]
+                 ));
       if ((status & ~IRQ_ALL) != 0) tb_error($sformatf("IRQ_STATUS reserved bits set: %h", status));
-      if (status != 0) reg_write(eye_base(eye) + EYE_IRQ_STATUS, status, ok);
 
-      if (ok) irq_seen[eye] |= status[7:0];
-      if (ok && status[IRQ_SLICE_LATCH]) service_latch(eye, read_ps, ok);
-      if (ok && status[IRQ_UNDERFLOW]) begin
-        int frame = active_line() < 0 ? disp_frame - 1 : disp_frame;
-        underflow_irqs[frame_key(eye, frame)]++;
-        tb_note($sformatf("eye %0d UNDERFLOW interrupt in frame %0d", eye, frame));
+      part = status & rng.next();
+      if (irq_enable[eye] != IRQ_ALL && part != 0 && part != status) begin
+        reg_write(eye_base(eye) + EYE_IRQ_STATUS, part, ok);
+        if (ok) reg_read(eye_base(eye) + EYE_IRQ_STATUS, again, ok);
+        if (ok && (status & ~part & ~again) != 0)
+          tb_error($sformatf(
+                   "eye %0d W1C of %h cleared other bits: IRQ_STATUS %h, then %h",
+                   eye,
+                   part,
+                   status,
+                   again
+                   ));
+        if (ok && again != 0) reg_write(eye_base(eye) + EYE_IRQ_STATUS, again, ok);
+        status |= again;
+      end else if (status != 0) begin
+        reg_write(eye_base(eye) + EYE_IRQ_STATUS, status, ok);
       end
-      if (ok && status[IRQ_FRAME_START] && irq_rise_ps[eye] >= frame_start_time(disp_frame))
-        frame_irq_ps[frame_key(eye, disp_frame)] = irq_rise_ps[eye];
-      if (ok && (status & 32'h3E) != 0) tb_note($sformatf("eye %0d IRQ_STATUS %h", eye, status));
+
+      if (ok) take_status(eye, status, read_ps, ok);
       bus_release(OWNER_ISR + eye);
     end
   endtask
+
+  // ==========================================================================
+  // Interrupt enables and the W1C probe
+  // ==========================================================================
+
+  task automatic enable_service(int eye);
+    pa_tb_eye_cfg cfg = tb_case.eye[eye];
+    bit ok;
+    bit [31:0] data;
+    foreach (cfg.irq_enables[i]) begin
+      pa_tb_irq_event item = cfg.irq_enables[i];
+      do
+      @(posedge clk);
+      while (!(programmed && disp_running && disp_frame == item.frame &&
+               active_line() >= item.line));
+      bus_acquire(OWNER_ENABLE + eye);
+      reg_write(eye_base(eye) + EYE_IRQ_ENABLE, item.value, ok);
+      if (ok) begin
+        irq_enable[eye] = item.value & IRQ_ALL;
+        irq_enable_ps[eye] = now_ps();
+        reg_expect(eye_base(eye) + EYE_IRQ_ENABLE, item.value & IRQ_ALL, "IRQ_ENABLE", ok);
+      end
+      bus_release(OWNER_ENABLE + eye);
+      tb_note($sformatf(
+              "eye %0d IRQ_ENABLE %h in frame %0d line %0d",
+              eye,
+              item.value & IRQ_ALL,
+              disp_frame,
+              active_line()
+              ));
+    end
+  endtask
+
+  // A probe clears SLICE_LATCH near the latch cycle of its slice and reads
+  // the bit back. Commits placed near the latch are recorded the same way,
+  // and both are dated against the rise of irq_eye for their slice.
+  class pa_tb_sample;
+    int frame;
+    int slice;
+    longint time_ps;
+    int tag;
+    bit result;
+  endclass
+
+  pa_tb_sample probe_samples[EYES][$];
+  pa_tb_sample commit_samples[EYES][$];
+
+  localparam int PROBE_READ_CLOCKS = 24;
+  localparam int NEAR_LATCH_CLOCKS = 8;
+
+  task automatic probe_service(int eye);
+    pa_tb_eye_cfg cfg = tb_case.eye[eye];
+    bit ok;
+    bit [31:0] status;
+    foreach (cfg.probes[i]) begin
+      pa_tb_probe item = cfg.probes[i];
+      longint target;
+      pa_tb_sample sample = new();
+      do begin
+        @(posedge clk);
+        target = latch_time(item.frame, item.slice);
+        if (target >= 0) target += latch_delay_ps[eye] - longint'(item.lead) * P;
+        if (programmed && target >= 0 && now_ps() >= target - HOLD_CLOCKS * P)
+          timed_hold[EYES+eye] = 1'b1;
+      end while (!(programmed && disp_running && target >= 0 &&
+                   now_ps() >= target - GRAB_CLOCKS * P));
+      if (now_ps() > target - 2 * P) begin
+        tb_error($sformatf("eye %0d W1C probe of frame %0d slice %0d could not be placed", eye,
+                           item.frame, item.slice));
+        timed_hold[EYES+eye] = 1'b0;
+        continue;
+      end
+      bus_acquire(OWNER_PROBE + eye);
+      wait_access_at(target);
+      reg_write(eye_base(eye) + EYE_IRQ_STATUS, IRQ_LATCH_ONLY, ok);
+      sample.time_ps = now_ps();
+      timed_hold[EYES+eye] = 1'b0;
+      wait_clocks(PROBE_READ_CLOCKS);
+      if (ok) reg_read(eye_base(eye) + EYE_IRQ_STATUS, status, ok);
+      if (ok && status != 0) reg_write(eye_base(eye) + EYE_IRQ_STATUS, status, ok);
+      if (ok) begin
+        sample.frame  = item.frame;
+        sample.slice  = item.slice;
+        sample.result = status[IRQ_SLICE_LATCH];
+        probe_samples[eye].push_back(sample);
+        take_status(eye, status | IRQ_LATCH_ONLY, now_ps(), ok);
+      end
+      bus_release(OWNER_PROBE + eye);
+    end
+  endtask
+
+  // Last clock offset from the irq_eye rise that gives each outcome, as an
+  // interval [low, high] of the boundary; high < low when the samples
+  // contradict each other.
+  function automatic void boundary(pa_tb_sample samples[$], int eye, string what,
+                                   output int low, output int high, output int used);
+    low  = -1000;
+    high = 1000;
+    used = 0;
+    foreach (samples[i]) begin
+      longint event_ps = latch_time(samples[i].frame, samples[i].slice);
+      longint rise = irq_rise_in(eye, event_ps - 16 * P, event_ps + 64 * P);
+      longint span;
+      int offset;
+      if (event_ps < 0 || rise < 0) continue;
+      // The access time lies 1 ps after its edge, so round down, not to zero
+      span = samples[i].time_ps - rise;
+      offset = int'(span >= 0 ? span / P : -((P - 1 - span) / P));
+      if (offset < -NEAR_LATCH_CLOCKS || offset > NEAR_LATCH_CLOCKS) continue;
+      used++;
+      $fwrite(checks_fd[eye], "%0d %s slice %0d at %0d clocks from the irq rise: %0d\n",
+              samples[i].frame, what, samples[i].slice, offset, samples[i].result);
+      if (samples[i].result && offset > low) low = offset;
+      if (!samples[i].result && offset - 1 < high) high = offset - 1;
+    end
+  endfunction
+
+  // A W1C in the latch cycle leaves SLICE_LATCH set, and a commit in the
+  // latch cycle belongs to the next slice, so the last probe clock that
+  // keeps the bit is one after the last commit clock that is latched.
+  function automatic void probe_analysis();
+    for (int e = 0; e < EYES; e++) begin
+      int w_low, w_high, w_used, c_low, c_high, c_used;
+      pa_tb_sample commits_near[$];
+      if (probe_samples[e].size() == 0 && tb_case.eye[e].probes.size() == 0) continue;
+      foreach (commit_samples[e][i]) begin
+        int key = frame_key(e, commit_samples[e][i].frame) * 256 + commit_samples[e][i].slice;
+        if (!slice_tag.exists(key)) continue;
+        commit_samples[e][i].result = slice_tag[key] == commit_samples[e][i].tag;
+        commits_near.push_back(commit_samples[e][i]);
+      end
+      boundary(probe_samples[e], e, "w1c probe", w_low, w_high, w_used);
+      boundary(commits_near, e, "pose commit latched", c_low, c_high, c_used);
+      tb_note($sformatf(
+              "eye %0d last W1C clock keeping SLICE_LATCH %0d to %0d (%0d probes), last commit clock latched %0d to %0d (%0d commits), from the irq rise",
+              e,
+              w_low,
+              w_high,
+              w_used,
+              c_low,
+              c_high,
+              c_used
+              ));
+      // The samples bound both boundaries to intervals. They must allow the
+      // rule and rule out a W1C that wins over the event of its clock.
+      if (w_high < w_low)
+        tb_error($sformatf("eye %0d W1C probes of SLICE_LATCH are not monotonic in time", e));
+      else if (c_high < c_low)
+        tb_error($sformatf("eye %0d commits near the latch are not monotonic in time", e));
+      else if ((w_low > c_low + 1 ? w_low : c_low + 1) > (w_high < c_high + 1 ? w_high : c_high + 1))
+        tb_error($sformatf(
+                 "eye %0d last W1C clock keeping SLICE_LATCH (%0d to %0d) is not one after the last latched commit clock (%0d to %0d): a W1C in the latch cycle must leave the bit set",
+                 e,
+                 w_low,
+                 w_high,
+                 c_low,
+                 c_high
+                 ));
+      else if ((w_low > c_low ? w_low : c_low) <= (w_high < c_high ? w_high : c_high))
+        tb_error($sformatf(
+                 "eye %0d W1C probe undecided: W1C boundary %0d to %0d, commit boundary %0d to %0d",
+                 e,
+                 w_low,
+                 w_high,
+                 c_low,
+                 c_high
+                 ));
+      else
+        tb_note($sformatf("eye %0d a W1C in the latch cycle leaves SLICE_LATCH set", e));
+    end
+  endfunction
 
   // ==========================================================================
   // Pose writer
@@ -637,12 +936,15 @@ module pa_tb_cpu
       end
       if (index < 0) continue;
       my_epoch = epoch;
+      timed_hold[eye] = 1'b0;
 
       while (epoch == my_epoch && !pose_done.exists(
           eye * 100000 + index
       )) begin
         if (target < 0 || cfg.poses[index].has_lead)
           target = pose_target(eye, cfg.poses[index], earliest);
+        if (target >= 0 && cfg.poses[index].has_lead && now_ps() >= target - HOLD_CLOCKS * P)
+          timed_hold[eye] = 1'b1;
         if (target >= 0 && !staged && now_ps() >= target - STAGE_CLOCKS * P) begin
           stage_pose(eye, cfg.poses[index], ok, OWNER_POSE + eye);
           staged = ok;
@@ -653,9 +955,18 @@ module pa_tb_cpu
           wait_access_at(target);
           commit_pose(eye, cfg.poses[index], ok);
           bus_release(OWNER_POSE + eye);
+          timed_hold[eye] = 1'b0;
           if (ok) begin
             pose_done[eye*100000+index] = 1'b1;
             earliest = now_ps() + P;
+            if (cfg.poses[index].has_lead && cfg.probes.size() > 0) begin
+              pa_tb_sample sample = new();
+              sample.frame   = cfg.poses[index].frame;
+              sample.slice   = cfg.poses[index].slice;
+              sample.time_ps = now_ps();
+              sample.tag     = cfg.poses[index].tag;
+              commit_samples[eye].push_back(sample);
+            end
             $fwrite(commits_fd[eye], "pose %0d %0d tag %0d lead %0d\n", cfg.poses[index].frame,
                     cfg.poses[index].slice, cfg.poses[index].tag,
                     (latch_ps + latch_delay_ps[eye] - now_ps()) / P);
@@ -1021,6 +1332,7 @@ module pa_tb_cpu
         pending = frame;
         if (pending >= tb_case.frames) begin
           while (checks_on && blank_checked < tb_case.frames) @(posedge clk);
+          probe_analysis();
           test_done = 1'b1;
         end
       end
@@ -1127,6 +1439,18 @@ module pa_tb_cpu
 
   function automatic bit [31:0] eye_reg(int eye, int offset);
     return tb_case.eye[eye].reg_get(offset, 32'h0);
+  endfunction
+
+  localparam int PREFETCH_OFFSET = 'h004;
+  localparam int PREFETCH_COUNTERS[6] = '{
+      CNT_PREFETCH_FILLS, CNT_PF_LOOKUPS, CNT_PF_DUPLICATES, CNT_PF_LATE, CNT_PF_RETRIES,
+      CNT_PF_RETRY_LOST
+  };
+
+  function automatic bit prefetch_stopped(int eye);
+    foreach (tb_case.eye[eye].shadow_reg[i])
+    if (tb_case.eye[eye].shadow_reg[i] == PREFETCH_OFFSET) return 1'b0;
+    return (tb_case.eye[eye].reg_get(PREFETCH_OFFSET, 32'h4) & 32'hF) == 0;
   endfunction
 
   function automatic longint reg_address(int eye, int offset, int low_bits);
@@ -1817,6 +2141,13 @@ module pa_tb_cpu
     for (int k = COUNTERS; k < ALL_COUNTERS; k++)
       expect_range(eye, frame, k, value[k], 0, 0, "unlisted counter");
 
+    // PREFETCH.LEAD 0 stops the walk for the whole frame
+    if (prefetch_stopped(eye)) begin
+      foreach (PREFETCH_COUNTERS[i])
+        expect_range(eye, frame, PREFETCH_COUNTERS[i], value[PREFETCH_COUNTERS[i]], 0, 0,
+                     "PREFETCH.LEAD 0");
+    end
+
     // Error interrupts since the last comparison
     if ((new_failed[CLIENT_TILE] > 0 && !aborted) || irq_bits[IRQ_TILE_ERR])
       if ((new_failed[CLIENT_TILE] > 0) != irq_bits[IRQ_TILE_ERR])
@@ -2007,6 +2338,10 @@ module pa_tb_cpu
       disp_reset_service();
       isr(0);
       isr(1);
+      enable_service(0);
+      enable_service(1);
+      probe_service(0);
+      probe_service(1);
       pose_writer(0);
       pose_writer(1);
       toggle_service(0);
@@ -2019,7 +2354,9 @@ module pa_tb_cpu
     checks_on = name_starts(case_name(), "counters_") || name_starts(case_name(), "err_") ||
         name_starts(case_name(), "soak_") || name_starts(case_name(), "resetl_") ||
         name_starts(case_name(), "layer_") || name_starts(case_name(), "restart_") ||
-        name_starts(case_name(), "source_") || name_starts(case_name(), "address_");
+        name_starts(case_name(), "source_") || name_starts(case_name(), "address_") ||
+        name_starts(case_name(), "axi_") || name_starts(case_name(), "prefetch_") ||
+        name_starts(case_name(), "irq_");
     clear_test = name_starts(case_name(), "counters_");
     if (checks_on) begin
       tb_note("counter, interrupt and debug checks enabled");

@@ -267,6 +267,20 @@ package pa_tb_pkg;
     bit flag;
   endclass
 
+  // IRQ_ENABLE written at a point of a frame, or a W1C probe of SLICE_LATCH
+  // placed a lead in core clocks before the latch cycle of a slice
+  class pa_tb_irq_event;
+    int frame;
+    int line;
+    bit [31:0] value;
+  endclass
+
+  class pa_tb_probe;
+    int frame;
+    int slice;
+    int lead;
+  endclass
+
   class pa_tb_eye_cfg;
     bit en;
     int reg_offset[$];
@@ -276,7 +290,10 @@ package pa_tb_pkg;
     longint latency_max_ns = 1000;
     bit reorder = 1'b1;
     bit interleave = 1'b1;
+    int exokay_pct = 0;
     int address_high = 0;
+    pa_tb_irq_event irq_enables[$];
+    pa_tb_probe probes[$];
     pa_tb_err errs[$];
     pa_tb_event stalls[$];
     pa_tb_event toggles[$];
@@ -437,6 +454,7 @@ package pa_tb_pkg;
             end
           end else if (sub == "high" && a >= 0 && a < 256) eye[eye_index].address_high = a;
           else if (sub == "reorder") eye[eye_index].reorder = a != 0;
+          else if (sub == "exokay" && a >= 0 && a <= 100) eye[eye_index].exokay_pct = a;
           else if (sub == "interleave") eye[eye_index].interleave = a != 0;
           else bad_line(path, number, text);
         end
@@ -468,6 +486,33 @@ package pa_tb_pkg;
             item.length = longint'(c);
             if (key == "stall") eye[eye_index].stalls.push_back(item);
             else eye[eye_index].toggles.push_back(item);
+          end
+        end
+        "irq": begin
+          bit [31:0] value;
+          if ($sscanf(
+                  line, "%s %d %d %d %h", key, eye_index, a, b, value
+              ) != 5 || eye_index < 0 || eye_index >= EYES) begin
+            bad_line(path, number, text);
+          end else begin
+            pa_tb_irq_event item = new();
+            item.frame = a;
+            item.line  = b;
+            item.value = value;
+            eye[eye_index].irq_enables.push_back(item);
+          end
+        end
+        "w1c": begin
+          if ($sscanf(
+                  line, "%s %d %d %d %d", key, eye_index, a, b, c
+              ) != 5 || eye_index < 0 || eye_index >= EYES) begin
+            bad_line(path, number, text);
+          end else begin
+            pa_tb_probe item = new();
+            item.frame = a;
+            item.slice = b;
+            item.lead  = c;
+            eye[eye_index].probes.push_back(item);
           end
         end
         "reset": begin

@@ -333,9 +333,52 @@ module tb_top;
   endfunction
 
   always @(posedge clk_core) begin
-    if (rst_core_n && m0_arvalid && m0_arready) log_read(0, m0_arid, m0_araddr, m0_arlen);
-    if (rst_core_n && m1_arvalid && m1_arready) log_read(1, m1_arid, m1_araddr, m1_arlen);
+    if (rst_core_n && m0_arvalid && m0_arready) begin
+      log_read(0, m0_arid, m0_araddr, m0_arlen);
+      check_no_prefetch(0, m0_arid);
+    end
+    if (rst_core_n && m1_arvalid && m1_arready) begin
+      log_read(1, m1_arid, m1_araddr, m1_arlen);
+      check_no_prefetch(1, m1_arid);
+    end
   end
+
+  // ==========================================================================
+  // PREFETCH.LEAD 0
+  // ==========================================================================
+
+  // With the walk stopped, tiles and headers are read only for demand
+  // lookups, and the first of a frame waits for the latch of slice 0. A read
+  // ahead of that display event must come from the prefetcher. Before the
+  // reference is anchored its position is known to 64 display clocks.
+  localparam int PREFETCH_OFFSET = 'h004;
+  localparam int ESTIMATE_CLOCKS = 64;
+
+  function automatic bit prefetch_stopped(int eye);
+    pa_tb_eye_cfg cfg = tb_case.eye[eye];
+    foreach (cfg.shadow_reg[i]) if (cfg.shadow_reg[i] == PREFETCH_OFFSET) return 1'b0;
+    return (cfg.reg_get(PREFETCH_OFFSET, 32'h4) & 32'hF) == 0;
+  endfunction
+
+  function automatic void check_no_prefetch(int eye, logic [5:0] id);
+    client_e client = client_of_id(int'(id));
+    longint position;
+    longint limit;
+    if (client != CLIENT_TILE && client != CLIENT_HEADER) return;
+    if (!disp_running || !prefetch_stopped(eye)) return;
+    position = longint'(active_line()) * tb_case.htot + disp_col;
+    limit = -longint'(tb_case.lead) - (disp_anchored ? 2 : ESTIMATE_CLOCKS);
+    if (active_line() < 0 && position < limit)
+      tb_error($sformatf(
+               "eye %0d PREFETCH 0: %s read on ID %0d in frame %0d line %0d clock %0d, before the latch of slice 0",
+               eye,
+               client_name(client),
+               id,
+               disp_frame,
+               active_line(),
+               disp_col
+               ));
+  endfunction
 
   final begin
     for (int e = 0; e < EYES; e++) if (read_log_fd[e] != 0) $fclose(read_log_fd[e]);
@@ -465,6 +508,14 @@ module tb_top;
         if (!stall_started.exists(e * 1000 + i))
           tb_error($sformatf(
                    "eye %0d stall in frame %0d never started", e, tb_case.eye[e].stalls[i].frame));
+      end
+    end
+    // A case with EXOKAY answers must have given them to every client it used
+    for (int e = 0; e < EYES; e++) begin
+      if (tb_case.eye[e].exokay_pct == 0) continue;
+      for (int client = 0; client < CLIENTS; client++) begin
+        if (pa_tb_mem_pkg::mem_beats[e][client] > 0 && pa_tb_mem_pkg::mem_exokay_beats[e][client] == 0)
+          tb_error($sformatf("eye %0d: no %s beat was answered with EXOKAY", e, client_name(client)));
       end
     end
     write_bytes();
