@@ -532,7 +532,19 @@ slice before it.
 If the latch of slice s finds entry s mod 2 still in use for slice s - 2 (the
 coordinate generator has not finished slice s - 2), the frame is aborted and
 IRQ_STATUS.POSE_OVERRUN is set. This happens only after the eye has fallen
-about 30 lines behind the display.
+about 30 lines behind the display. The output FIFO then holds no entry of the
+current frame, so with display timing that follows the rules of section 4.1
+the underflow of section 12 aborts the frame first, and the overrun cannot be
+seen at the ports. The check guards the latched-pose table all the same. The
+latch that overruns still copies its pose into the entry and sets
+IRQ_STATUS.SLICE_LATCH, and the quads that the coordinate generator maps
+after it belong to the aborted frame and are discarded. When the generator
+finishes slice s - 2 in the latch cycle itself, the latch may count as an
+overrun or not.
+
+With a LATCH_LEAD shorter than the time that the first quad of a slice takes
+from the latch to the output FIFO, every frame underflows at its first active
+clock.
 
 7. Eye-Buffer Format
 ====================
@@ -1369,7 +1381,9 @@ then and are read again.
 The smallest lead at which the envelope of sections 16.2 and 16.3 holds is
 PREFETCH.LEAD 4, the reset value. PREFETCH.LEAD 1 underflows at full size
 where a new tile row enters at roll 0 and scale 0.8, and leads of 2 and 3
-lines are not specified.
+lines are not specified. With PREFETCH.LEAD 0 the prefetcher requests nothing
+and its counters stay at zero, every tile is fetched on demand, and frames are
+expected to underflow within their first lines.
 
 16.4 Chromatic spread
 ---------------------

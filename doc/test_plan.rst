@@ -423,6 +423,12 @@ and with W below 1/16                           mode
 Reduced build with a lens mesh and two layers   frames exact or exact up to an underflow,  top-layer_mesh_reduced
                                                 counters and debug reads of the reduced
                                                 caches
+Slice latch while the generator is still in     frame aborted, POSE_OVERRUN alone in       unit-regs
+slice s - 2, on both table entries, also when   IRQ_STATUS bits 5:0, irq_eye only when
+slice s - 2 ends in the clock after the latch   enabled, POSE_OVERRUNS and ABORTS one per
+cycle, and a latch just after slice s - 2 ended overrun and none for a later latch of the
+                                                aborted frame, no abort when the slice
+                                                ended in the clock before the latch
 =============================================== ========================================== ==========================
 
 3.9 Limits reached in proofs

@@ -9,6 +9,8 @@ module tb_regs;
   localparam int SweepLo = -4;
   localparam int SweepHi = 4;
   localparam int SweepLead = 8;
+  localparam int AbortWindow = 64;
+  localparam int QuietWindow = 32;
 
   // ==========================================================================
   // Register map, as given by the specification
@@ -43,6 +45,9 @@ module tb_regs;
   localparam logic [15:0] EyeIrqEnable = 16'h204;
   localparam logic [15:0] EyeCntClear = 16'h300;
   localparam logic [15:0] EyeCounter0 = 16'h400;
+  localparam logic [15:0] EyeFrames = 16'h400;
+  localparam logic [15:0] EyeAborts = 16'h404;
+  localparam logic [15:0] EyePoseOverruns = 16'h420;
   localparam logic [15:0] EyeDbgCtrl = 16'h500;
   localparam logic [15:0] EyeDbgAddrLo = 16'h504;
   localparam logic [15:0] EyeDbgAddrHi = 16'h508;
@@ -117,7 +122,7 @@ module tb_regs;
   ) u_counters0 (
       .clk  (clk),
       .rst_n(rst_n),
-      .inc  (inc0),
+      .inc  (eye0_inc),
       .cnt  (cnt0)
   );
 
@@ -129,6 +134,54 @@ module tb_regs;
       .inc  (inc1),
       .cnt  (cnt1)
   );
+
+  // ==========================================================================
+  // Frame controller of eye 0
+  // ==========================================================================
+  // Driven from the eye 0 port of the register file, with its events and
+  // counts fed back, so that a pose overrun reaches IRQ_STATUS and the
+  // counters. The bench plays the coordinate generator.
+  pa_frame_if frame0 ();
+
+  logic                                   ctrl_in_frame;
+  logic [       IRQ_W-1:0]                ctrl_evt;
+  logic                                   ctrl_cnt_frame;
+  logic                                   ctrl_cnt_abort;
+  logic                                   ctrl_cnt_overrun;
+  logic [     SLICE_W-1:0]                coord_slice0;
+  logic [NUM_COUNTERS-1:0][CNT_INC_W-1:0] eye0_inc;
+
+  pa_frame_ctrl u_ctrl0 (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .enable          (cfg0.enable),
+      .disp_in_reset   (cfg0.disp_in_reset),
+      .frame_start     (cfg0.frame_start),
+      .frame_num       (cfg0.frame_num),
+      .slice_latch     (cfg0.slice_latch),
+      .latch_slice     (cfg0.latch_slice),
+      .vact            (cfg0.disp.vact),
+      .underflow       (1'b0),
+      .line_done       (1'b0),
+      .frame           (frame0),
+      .in_frame        (ctrl_in_frame),
+      .evt             (ctrl_evt),
+      .cnt_frame       (ctrl_cnt_frame),
+      .cnt_abort       (ctrl_cnt_abort),
+      .cnt_pose_overrun(ctrl_cnt_overrun)
+  );
+
+  assign frame0.coord_slice = coord_slice0;
+  assign frame0.coord_done  = 1'b0;
+  assign frame0.rd_busy     = 1'b0;
+  assign cfg0.evt           = ctrl_evt;
+
+  always_comb begin
+    eye0_inc                    = inc0;
+    eye0_inc[CNT_FRAMES]        = inc0[CNT_FRAMES] + CNT_INC_W'(ctrl_cnt_frame);
+    eye0_inc[CNT_ABORTS]        = inc0[CNT_ABORTS] + CNT_INC_W'(ctrl_cnt_abort);
+    eye0_inc[CNT_POSE_OVERRUNS] = inc0[CNT_POSE_OVERRUNS] + CNT_INC_W'(ctrl_cnt_overrun);
+  end
 
   // ==========================================================================
   // Debug responder
@@ -631,6 +684,169 @@ module tb_regs;
   endtask
 
   // ==========================================================================
+  // Pose overrun
+  // ==========================================================================
+  task automatic commit_pose(input logic [15:0] tag);
+    wr(eye_reg(0, EyePoseA), {tag, 16'h0001});
+    wr(eye_reg(0, EyePoseTag), 32'(tag));
+    wr(eye_reg(0, EyePoseCommit), 32'h1);
+  endtask
+
+  task automatic start_eye0_frame(input logic [FRAME_NUM_W-1:0] number, input string what);
+    logic [31:0] entry;
+    int          count;
+    coord_slice0 <= '0;
+    pulse_frame_start(number);
+    count = 0;
+    while (!frame0.run && count < AbortWindow) begin
+      @(posedge clk);
+      count++;
+    end
+    check(frame0.run && !frame0.abort, $sformatf("%s: frame did not start", what));
+
+    // Valid bits of both entries cleared at frame start
+    rd(eye_reg(0, EyeLatched0), entry);
+    check(!entry[31], $sformatf("%s: entry 0 valid after frame start", what));
+    rd(eye_reg(0, EyeLatched1), entry);
+    check(!entry[31], $sformatf("%s: entry 1 valid after frame start", what));
+  endtask
+
+  // Latch of a slice that finds its entry free. The entry takes the pose.
+  task automatic latch_clean(input logic [SLICE_W-1:0] slice, input logic [15:0] tag,
+                             input string what);
+    logic [31:0] status;
+    commit_pose(tag);
+    pulse_latch(slice);
+    repeat (QuietWindow) begin
+      @(posedge clk);
+      check(frame0.run && !frame0.abort, $sformatf("%s: frame aborted", what));
+    end
+    rd(eye_reg(0, EyeIrqStatus), status);
+    check(!status[IRQ_POSE_OVERRUN], $sformatf("%s: IRQ_STATUS %h", what, status));
+    expect_reg(eye_reg(0, slice[0] ? EyeLatched1 : EyeLatched0), {1'b1, 7'b0, slice, tag},
+               $sformatf("%s: table entry", what));
+  endtask
+
+  // Latch of a slice whose entry still belongs to slice - 2
+  task automatic latch_overrun(input logic [SLICE_W-1:0] slice, input logic [15:0] tag,
+                               input logic irq_expected, input string what);
+    logic [31:0] status;
+    logic [31:0] entry;
+    int          count;
+    int          written;
+    wr(eye_reg(0, EyeIrqStatus), 32'hFF);
+    commit_pose(tag);
+    check(irq == 2'b00, $sformatf("%s: irq high before the overrun", what));
+    pulse_latch(slice);
+    count   = 0;
+    written = -1;
+    while (!frame0.abort && count < AbortWindow) begin
+      @(posedge clk);
+      count++;
+      if (written < 0 && cfg0.pose_slice[slice[0]] == slice) written = count;
+    end
+    check(frame0.abort, $sformatf("%s: frame not aborted within %0d clocks", what, AbortWindow));
+    $display("tb_regs: %s: abort %0d and entry write %0d clocks after the latch cycle", what,
+             count, written);
+    repeat (4) @(posedge clk);
+    check(!frame0.run && !ctrl_in_frame, $sformatf("%s: eye still in the frame", what));
+    rd(eye_reg(0, EyeIrqStatus), status);
+    check(status[5:0] == 6'(1 << IRQ_POSE_OVERRUN), $sformatf(
+          "%s: IRQ_STATUS %h, expected POSE_OVERRUN alone in bits 5:0", what, status));
+    check(irq == {1'b0, irq_expected}, $sformatf(
+          "%s: irq %b, expected %b", what, irq, {1'b0, irq_expected}));
+
+    // Whether the overrunning latch writes its entry is left open, so the
+    // entry is only reported.
+    rd(eye_reg(0, slice[0] ? EyeLatched1 : EyeLatched0), entry);
+    $display("tb_regs: %s: POSE_LATCHED%0d reads %h after the overrun", what, slice[0], entry);
+  endtask
+
+  task automatic check_pose_overrun();
+    logic [31:0] status;
+    wr(RegCtrl, 32'h3);
+    wr(eye_reg(0, EyeIrqEnable), 32'(1 << IRQ_POSE_OVERRUN));
+    wr(eye_reg(0, EyeIrqStatus), 32'hFF);
+    wr(eye_reg(0, EyeCntClear), 32'h1);
+
+    // Frame A: slice 0 finished in the clock before the latch of slice 2,
+    // then slice 1 held across the latch of slice 3
+    start_eye0_frame(2'd0, "frame A");
+    latch_clean(SLICE_W'(0), 16'hA000, "frame A slice 0");
+    latch_clean(SLICE_W'(1), 16'hA001, "frame A slice 1, generator in slice 0");
+    commit_pose(16'hA002);
+    coord_slice0 <= SLICE_W'(1);
+    pulse_latch(SLICE_W'(2));
+    repeat (QuietWindow) begin
+      @(posedge clk);
+      check(frame0.run && !frame0.abort, "frame A slice 2: frame aborted");
+    end
+    expect_reg(eye_reg(0, EyeLatched0), {1'b1, 7'b0, SLICE_W'(2), 16'hA002},
+               "frame A slice 2: table entry");
+    expect_reg(eye_reg(0, EyePoseOverruns), 32'd0, "frame A slice 2: POSE_OVERRUNS");
+    expect_reg(eye_reg(0, EyeAborts), 32'd0, "frame A slice 2: ABORTS");
+    rd(eye_reg(0, EyeIrqStatus), status);
+    check(status[5:0] == '0, $sformatf("frame A slice 2: IRQ_STATUS %h", status));
+    check(irq == 2'b00, "frame A slice 2: irq high");
+
+    latch_overrun(SLICE_W'(3), 16'hA003, 1'b1, "frame A slice 3");
+    expect_reg(eye_reg(0, EyePoseOverruns), 32'd1, "frame A slice 3: POSE_OVERRUNS");
+    expect_reg(eye_reg(0, EyeAborts), 32'd1, "frame A slice 3: ABORTS");
+
+    // A later latch in the aborted frame aborts nothing
+    commit_pose(16'hA004);
+    pulse_latch(SLICE_W'(4));
+    repeat (QuietWindow) @(posedge clk);
+    expect_reg(eye_reg(0, EyePoseOverruns), 32'd1, "frame A slice 4: POSE_OVERRUNS");
+    expect_reg(eye_reg(0, EyeAborts), 32'd1, "frame A slice 4: ABORTS");
+
+    wr(eye_reg(0, EyeIrqStatus), 32'(1 << IRQ_POSE_OVERRUN));
+    @(posedge clk);
+    #1 check(irq == 2'b00, "irq high after POSE_OVERRUN was cleared");
+
+    // Frame B: slice 0 held across the latch of slice 2, interrupt masked
+    wr(eye_reg(0, EyeIrqEnable), 32'h0);
+    start_eye0_frame(2'd1, "frame B");
+    latch_clean(SLICE_W'(0), 16'hB000, "frame B slice 0");
+    latch_clean(SLICE_W'(1), 16'hB001, "frame B slice 1, generator in slice 0");
+    latch_overrun(SLICE_W'(2), 16'hB002, 1'b0, "frame B slice 2");
+    expect_reg(eye_reg(0, EyePoseOverruns), 32'd2, "frame B slice 2: POSE_OVERRUNS");
+    expect_reg(eye_reg(0, EyeAborts), 32'd2, "frame B slice 2: ABORTS");
+
+    // Frame C: slice 0 finished in the clock after the latch cycle of slice 2
+    wr(eye_reg(0, EyeIrqStatus), 32'hFF);
+    start_eye0_frame(2'd2, "frame C");
+    latch_clean(SLICE_W'(0), 16'hC000, "frame C slice 0");
+    latch_clean(SLICE_W'(1), 16'hC001, "frame C slice 1, generator in slice 0");
+    fork
+      latch_overrun(SLICE_W'(2), 16'hC002, 1'b0, "frame C slice 2, slice 0 finished late");
+      begin
+        @(posedge clk iff slice_latch);
+        @(posedge clk);
+        coord_slice0 <= SLICE_W'(1);
+      end
+    join
+    expect_reg(eye_reg(0, EyePoseOverruns), 32'd3, "frame C slice 2: POSE_OVERRUNS");
+    expect_reg(eye_reg(0, EyeAborts), 32'd3, "frame C slice 2: ABORTS");
+
+    // Frame D runs normally after the overruns, then EYE0_EN is cleared
+    wr(eye_reg(0, EyeIrqStatus), 32'hFF);
+    start_eye0_frame(2'd3, "frame D");
+    latch_clean(SLICE_W'(0), 16'hD000, "frame D slice 0");
+    expect_reg(eye_reg(0, EyeFrames), 32'd4, "FRAMES");
+    wr(RegCtrl, 32'h0);
+    repeat (QuietWindow) @(posedge clk);
+    check(frame0.abort && !frame0.run, "frame D: disable did not abort");
+    expect_reg(eye_reg(0, EyeAborts), 32'd4, "frame D: ABORTS after disable");
+    expect_reg(eye_reg(0, EyePoseOverruns), 32'd3, "frame D: POSE_OVERRUNS after disable");
+    expect_reg(eye_reg(0, EyeIrqStatus), 32'hC0, "frame D: IRQ_STATUS after disable");
+
+    wr(eye_reg(0, EyeIrqStatus), 32'hFF);
+    wr(eye_reg(0, EyeIrqEnable), 32'h0);
+    coord_slice0 <= '0;
+  endtask
+
+  // ==========================================================================
   // Reset in mid-traffic and the first access after it
   // ==========================================================================
   task automatic check_reset_access();
@@ -693,8 +909,8 @@ module tb_regs;
     eye_in_frame  = '0;
     inc0          = '0;
     inc1          = '0;
-    cfg0.evt      = '0;
     cfg1.evt      = '0;
+    coord_slice0  = '0;
     repeat (10) @(posedge clk);
     check(!apb.pready, "pready high in reset");
     rst_n <= 1'b1;
@@ -729,6 +945,7 @@ module tb_regs;
     check_irq();
     check_counters();
     check_debug();
+    check_pose_overrun();
     check_reset_access();
 
     if (errors == 0) begin
