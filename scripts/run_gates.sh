@@ -18,11 +18,12 @@ mem_limit=${GATES_MEM_LIMIT:-8589934592}
 cores=${GATES_CORES:-2}
 jobs=${VERILATOR_JOBS:-2}
 window_timeout=${GATES_WINDOW_TIMEOUT:-43200}
-# The unit libraries of the window model hold about 2 GB of generated C++,
-# which gcc compiles at -O1 in about three hours on two jobs and at -O0 in
-# about a quarter of that. The libraries keep their precompiled headers, so
-# a change of GATES_LIBRARY_OPT needs an empty hier/lib folder.
+# The unit libraries hold about 1.4 kB of generated C++ per cell. gcc takes
+# about 1.8 times as long at -O1 as at -O0, and clang++ (GATES_LIBRARY_CXX)
+# about two thirds of the gcc time at -O0 in half the memory. Make does not
+# see a change of either setting, so it needs an empty hier/lib folder.
 library_opt=${GATES_LIBRARY_OPT:--O0}
+library_cxx=${GATES_LIBRARY_CXX:-c++}
 reset_timeout=${GATES_RESET_TIMEOUT:-7200}
 macro_models=${GATES_MACRO_MODELS:-$root/dv/unit/ram_map/pa_macro_models.sv}
 defines=+define+PA_REDUCED
@@ -126,11 +127,10 @@ check_models() {
 # does --hierarchical, because every block run of it parses the whole file
 # list again. The netlist is therefore Verilated hierarchically by hand, every
 # unit module into a library of its own (--lib-create) that parses only its
-# own module and the wrappers of its child units. The eye library serves both
-# instances. Verilator writes escaped module and port names of a Yosys netlist
-# unchanged into those wrappers, where they do not parse, so
-# scripts/gates_hier.py first copies the netlist into the build folder with
-# plain names, one file per module, and writes the make rules of the
+# own module and the wrappers of its child units. A module that synthesis
+# merged serves every instance of it. scripts/gates_hier.py first copies the
+# netlist with plain module and port names, one file per module, because the
+# wrappers do not parse escaped names, and writes the make rules of the
 # libraries. The top-level model then takes the top module, the wrappers and
 # the libraries, and the case runs on it.
 step_window() {
@@ -140,7 +140,7 @@ step_window() {
   local seconds peak sum
   [ -s "$netlist" ] || fail "no netlist $netlist, run the synth step first"
   check_models
-  /usr/bin/python3 scripts/gates_hier.py "$netlist" "$hier" > "$work/hier.log" 2>&1 ||
+  /usr/bin/python3 scripts/gates_hier.py --top "$top" "$netlist" "$hier" > "$work/hier.log" 2>&1 ||
     { cat "$work/hier.log"; fail "renamed netlist copy, see $work/hier.log"; }
   cat "$work/hier.log"
 
@@ -149,7 +149,7 @@ step_window() {
   run_capped "$work/window_lib.peak" /usr/bin/time -o "$work/window_lib.time" -f "%e %M" \
     make --no-print-directory -f "$hier/blocks.mk" -j "$jobs" \
     BLOCK_FLAGS="${block_flags[*]}" SUPPORT_FILES="${cell_models[*]} $macro_models" \
-    COMPILE_FLAGS="OPT_FAST=$library_opt OPT_SLOW=-O0" \
+    COMPILE_FLAGS="OPT_FAST=$library_opt OPT_SLOW=-O0 CXX=$library_cxx" \
     > "$work/window_lib.log" 2>&1 ||
     { tail -30 "$work/window_lib.log"; fail "unit libraries, see $work/window_lib.log"; }
   read -r seconds peak < "$work/window_lib.time"
@@ -189,31 +189,35 @@ step_window() {
 # Reset test from X
 # ============================================================================
 # Icarus starts every flop and RAM bit at X. Specify blocks stay off
-# (-gno-specify, the default, named here because -gspecify takes about 2.6
-# times the memory). Icarus elaborates every cell instance of the platform
-# models in full, at about 10 kB per cell in the compiler, so the reduced
-# netlist of 2.3 million cells needs about 23 GB. Under a smaller limit the
-# build fails with bad_alloc instead of starting the OOM killer.
+# (-gno-specify, named here because -gspecify takes about twice the memory).
+# The peak is in the compiler, which holds the elaborated netlist at about
+# 9.6 kB per cell, or 21 GB for the reduced netlist of 2.26 million cells,
+# while vvp runs it in about 3.3 kB per cell. GATES_RESET_PREBUILT=1 runs the
+# tb.vvp of an earlier build step, which can be made on a larger machine.
 step_reset() {
   local dir=$work/reset seconds peak sum
   [ -s "$netlist" ] || fail "no netlist $netlist, run the synth step first"
   command -v iverilog > /dev/null || fail "missing tool iverilog"
   check_models
   mkdir -p "$dir"
-  echo "gates: reset test of the netlist in Icarus"
-  run_capped "$dir/build.peak" /usr/bin/time -o "$dir/build.time" -f "%e %M" \
-    iverilog -g2012 -gno-specify -o "$dir/tb.vvp" -s tb_gates_reset \
-    dv/gates/pa_gates_axi.sv dv/gates/tb_gates_reset.sv \
-    "$netlist" "${cell_models[@]}" "$macro_models" > "$dir/build.log" 2>&1 ||
-    {
-      grep -v "sorry: ifnone" "$dir/build.log" | head -20
-      fail "Icarus build with a session peak of $(($(cat "$dir/build.peak") / 1024)) MB" \
-        "under a limit of $((mem_limit >> 20)) MB, see $dir/build.log"
-    }
-  read -r seconds peak < <(tail -1 "$dir/build.time")
-  sum=$(cat "$dir/build.peak")
-  echo "gates: Icarus build took $seconds s, largest process $((peak / 1024)) MB," \
-    "session peak $((sum / 1024)) MB"
+  if [ "${GATES_RESET_PREBUILT:-0}" = 1 ]; then
+    [ "$dir/tb.vvp" -nt "$netlist" ] || fail "no Icarus build in $dir newer than $netlist"
+  else
+    echo "gates: reset test of the netlist in Icarus"
+    run_capped "$dir/build.peak" /usr/bin/time -o "$dir/build.time" -f "%e %M" \
+      iverilog -g2012 -gno-specify -o "$dir/tb.vvp" -s tb_gates_reset \
+      dv/gates/pa_gates_axi.sv dv/gates/tb_gates_reset.sv \
+      "$netlist" "${cell_models[@]}" "$macro_models" > "$dir/build.log" 2>&1 ||
+      {
+        grep -v "sorry: ifnone" "$dir/build.log" | head -20
+        fail "Icarus build with a session peak of $(($(cat "$dir/build.peak") / 1024)) MB" \
+          "under a limit of $((mem_limit >> 20)) MB, see $dir/build.log"
+      }
+    read -r seconds peak < <(tail -1 "$dir/build.time")
+    sum=$(cat "$dir/build.peak")
+    echo "gates: Icarus build took $seconds s, largest process $((peak / 1024)) MB," \
+      "session peak $((sum / 1024)) MB"
+  fi
 
   local start=$SECONDS status=0
   run_capped "$dir/sim.peak" timeout "$reset_timeout" vvp -n "$dir/tb.vvp" > "$dir/sim.log" 2>&1 ||
