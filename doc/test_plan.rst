@@ -435,14 +435,15 @@ cycle, and a latch just after slice s - 2 ended overrun and none for a later lat
 ----------------------------
 
 Some limits are reached only by the reach tasks of ``make formal``, at the
-harnesses of the proofs. They are listed in the following table.
+harnesses of the proofs, so make coverage does not look for them. They are
+listed in the following table.
 
-============================= ============================================ ==================
-Cover point                   Event                                        Reach task
-============================= ============================================ ==================
-pa_layer_fv.c_limit           16 reads in flight on the tag of layer 1     layer_reach
-pa_sample_fv.c_long_service   quad served 14 clocks after it entered       sample_reach
-============================= ============================================ ==================
+============= =============== ============================================ ============
+Harness       Cover           Event                                        Reach task
+============= =============== ============================================ ============
+pa_layer_fv   c_limit         16 reads in flight on the tag of layer 1     layer_reach
+pa_sample_fv  c_long_service  quad served 14 clocks after it entered       sample_reach
+============= =============== ============================================ ============
 
 4. Measured Results
 ===================
