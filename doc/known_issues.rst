@@ -54,25 +54,49 @@ K-6   Set occupancy above the ways                 make occupancy fails: up to 1
                                                    amplification at 1.004 to 1.079 (make
                                                    release), but a crowded set still costs
                                                    refetches
-K-7   Layout of most units and the gate-level test make synth of the full-size logic passed
-                                                   with no negative slack (one eye and the
-                                                   shared units apart, the whole top not
-                                                   synthesized). make pnr has laid out
-                                                   pa_hdr_cache clean with the constraints
-                                                   that carry the launching clock latency, and
-                                                   pa_counters and pa_frame_ctrl with the
-                                                   earlier constraints. The other 26 unit and
-                                                   sub-unit wrappers have not been laid out,
-                                                   because each past 20,000 cells takes one to
-                                                   three hours alone, and pa_shared_flat
-                                                   missed twice under the earlier constraints.
-                                                   The reduced top has not been synthesized,
-                                                   so make gates has not run its window case
-                                                   or its reset test on it. Its scripts and
-                                                   the reset test from X ran only on a netlist
-                                                   of the shared units (19,999 checks in
-                                                   Icarus, no unknown output, and 13,958
-                                                   failures with the resets withheld)
+K-7   Layout of most units and the gate-level test make synth of the full-size split RTL
+                                                   passed with no negative slack (one eye and
+                                                   the shared units apart, the whole top not
+                                                   synthesized). make pnr has laid out 16 of
+                                                   the 60 unit and sub-unit wrappers with the
+                                                   current constraints, every one clean. The
+                                                   others have not run, because each takes
+                                                   from minutes to three hours on this machine
+                                                   and the runs so far did not reach them.
+                                                   Runs with memory shares below the defaults
+                                                   ran out of memory in detailed route:
+                                                   pa_counters_flat at 3 GB (clean with the
+                                                   earlier constraints), pa_fill_ring_flat at
+                                                   3.2 GB, pa_tile_window_flat and
+                                                   pa_layer_fetch_flat at 6 GB, and
+                                                   pa_shared_flat twice under a 9 GB cap with
+                                                   the earlier constraints.
+                                                   pa_tile_dir_write_flat stopped at pin
+                                                   placement on a die too small for its 1,375
+                                                   port bits, and its larger die has not run.
+                                                   make gates synthesized the reduced top
+                                                   (2,223,706 cells) and built its window
+                                                   model as one Verilator library per unit
+                                                   module in 75 minutes. After 55 minutes the
+                                                   window case on the netlist had written a
+                                                   third of the first frame of each eye,
+                                                   against 19.5 s for the whole case on the
+                                                   RTL model, and that third was one repeating
+                                                   pixel pattern where the RTL model writes
+                                                   the image. The run was stopped, so the case
+                                                   has no verdict, and the cause (the netlist,
+                                                   the hand-made libraries or their clocking)
+                                                   has not been found. The reset test from X
+                                                   has not run on the netlist, because the
+                                                   Icarus compiler needs about 9.8 KiB per
+                                                   cell (measured on unit netlists of 1,542 to
+                                                   68,931 cells), about 22 GB for the whole,
+                                                   and the reset sequence would take an
+                                                   estimated 12 to 17 hours to simulate. It
+                                                   ran only on a netlist of the shared units
+                                                   (19,999 checks in Icarus, no unknown
+                                                   output, and 13,958 failures with the resets
+                                                   withheld)
 K-8   Retry buffer overflows at full size          release_accuracy (final tree): eye 0
                                                    retried 5,267 dropped prefetches and
                                                    discarded 4,539 reports from a full buffer,
@@ -133,45 +157,41 @@ K-16  Amplification at the lens limit              make release, release_lens_li
                                                    -10, scale 1.3, 5.75 pixels) read 1.147,
                                                    1.150 and 1.149 times its footprint, at the
                                                    target of 1.15
-K-17  Formal proofs bounded, at reduced sizes or   make formal proves the output FIFO (4
-      by argument                                  entries), the fill path (ring of 3), the
+K-17  Formal proofs at reduced sizes or by         make formal proves the output FIFO (4
+      argument                                     entries), the fill path (ring of 3), the
                                                    busy-ID rule (every ID pool at full size),
-                                                   the directory (one half, 2 sets of 8 ways)
-                                                   and the sample order (queue of 2)
-                                                   unbounded. The sample bound of 34 clocks is
-                                                   proved to depth 44 only, which follows
-                                                   quads picked in about the first 7 clocks to
-                                                   their end, because abc pdr and k-induction
-                                                   did not close it. The output FIFO proof
+                                                   the directory (one half, 2 sets of 8 ways),
+                                                   the sample order and the sample bound of 34
+                                                   clocks (queue of 2) and the limit of 16
+                                                   reads per layer ID unbounded. The check
+                                                   that every quad picked by the sampler is
+                                                   released runs in simulation only, because
+                                                   it is not inductive on the invariants of
+                                                   the sample harness. The output FIFO proof
                                                    names frames by their 2-bit number, because
                                                    its frames may be one clock long. The wrap
                                                    of that number is covered by the argument
                                                    of the interface specification (section
                                                    12), by unit-out_fifo and by the epoch form
                                                    of the checker in simulation, and abc pdr
-                                                   did not converge on the epoch form. The
-                                                   limit of 16 reads in flight per layer ID is
-                                                   checked by simulation assertions only,
-                                                   because abc pdr did not finish it within
-                                                   140 s. The sample-path checker judges its
-                                                   environment by the sampler's own completed
-                                                   count, so a sampler that loses ticket
-                                                   completions switches the check off instead
-                                                   of failing it. A proof that abc pdr fails
-                                                   can end as ERROR rather than FAIL, because
-                                                   yosys-witness cannot convert its
-                                                   counterexample, and it still fails make
-                                                   formal
-K-18  CI time above its aim                        The test command from a clean clone, pinned
-                                                   to 2 cores of a machine that also ran a
-                                                   synthesis, a layout and a second CI run,
-                                                   passed in 4,407 s (make test 3,370 s wall
-                                                   over 61 tests, make mutants 954 s, no proof
-                                                   above 97 s), within the 90 minutes allowed
-                                                   but above the 30 minutes that CI aims at.
-                                                   On 8 cores with a second make test beside
-                                                   it the command passed in 2,498 s, with no
-                                                   proof above 117 s.
+                                                   did not converge on the epoch form. A proof
+                                                   that abc pdr fails can end as ERROR rather
+                                                   than FAIL, because yosys-witness cannot
+                                                   convert its counterexample, and it still
+                                                   fails make formal
+K-18  CI time above its aim                        CI's own run of the test command on the
+                                                   tree before the unit split passed in 1,603
+                                                   s. From a clean clone pinned to 2 cores of
+                                                   a machine that also ran a synthesis and a
+                                                   layout, an earlier tree of 61 tests passed
+                                                   in 4,407 s (make test 3,370 s wall, make
+                                                   mutants 954 s), within the 90 minutes
+                                                   allowed but above the 30 minutes that CI
+                                                   aims at. The current tree has 73 tests. On
+                                                   8 cores of a machine that also ran layouts,
+                                                   a gate-level simulation and other builds,
+                                                   its make test took 2,315 s wall (about
+                                                   12,600 CPU seconds of tests)
 K-19  Output FIFO entry shown after rapid display  A DISP_EN restart sooner than 300 display
       restarts                                     clocks after the previous frame start can
                                                    bring the 2-bit number of an entry still
@@ -191,11 +211,12 @@ K-20  Prefetch lead at slice boundaries on short   The walk stays PREFETCH.LEAD 
                                                    pixels, and a tile row first needed after
                                                    the latch can arrive late. The reduced
                                                    window at LEAD 4 (256-pixel lines)
-                                                   underflowed at roll 4 and scale 0.8 (top-
-                                                   counters_reduced before its lead was set to
-                                                   8). Full-size lines give 12,288 pixels at
-                                                   LEAD 4, and the reduced envelope of the
-                                                   specification (section 18.3) uses LEAD 8
+                                                   underflowed at roll 4 and scale 0.8
+                                                   (top-counters_reduced before its lead was
+                                                   set to 8). Full-size lines give 12,288
+                                                   pixels at LEAD 4, and the reduced envelope
+                                                   of the specification (section 18.3) uses
+                                                   LEAD 8
 K-21  Reduced envelope narrower than full size     At LEAD 8 the reduced window underflows at
                                                    roll 10 degrees and scale 0.8 to 0.9 (seeds
                                                    181 and 977, first underflow at lines 41 to
@@ -206,24 +227,30 @@ K-21  Reduced envelope narrower than full size     At LEAD 8 the reduced window 
                                                    degrees. top-counters_reduced (roll 8 and
                                                    -8 at scale 0.8 and 1.3 on raw tiles, and
                                                    roll -7 and 4 on mixed tiles) passes
-K-22  Unit layouts that leave logic out or pass    The sampler's window assembly (75,531
-      40,000 cells                                 cells), the lookup outside its window stage
-                                                   (about 66,300), the mesh walk's own logic
-                                                   (24,600), the scan-ahead walk and probe
-                                                   FIFO (about 19,700), the directory's fill-
-                                                   request merge (about 2,300) and the
-                                                   coordinate generator's delay lines, sums
-                                                   and output FIFO sit in the bodies of split
-                                                   units, not in submodules, so no unit layout
-                                                   covers them. The decoder (83,869 cells),
-                                                   compositor (53,598), mesh lane (53,553),
-                                                   probe box (45,654) and directory half
-                                                   (44,306 at the reduced size) are single
-                                                   modules or near the limit and are laid out
-                                                   whole. The reduced directory (90,906 cells)
-                                                   is laid out as one of its halves. Cell
-                                                   counts are from the flow's synthesis step
-                                                   of each wrapper
+K-22  Split units checked by co-simulation, and    Every unit past 40,000 cells is built from
+      directory logic outside its laid-out parts   sub-units with layout wrappers of their
+                                                   own, and the parents hold only wiring,
+                                                   apart from pa_tile_dir, whose ticket
+                                                   counter, prefetch cap, debug port and event
+                                                   counts lie outside the directory parts that
+                                                   make pnr lays out. The split was checked
+                                                   against the RTL before it (tree ff615ec) by
+                                                   co-simulating the layout wrapper of each
+                                                   split unit, old and new side by side with
+                                                   every output compared in every clock (data
+                                                   from unreset storage while its valid is
+                                                   asserted), over 8 to 131 million clocks per
+                                                   unit with random resets, with no mismatch,
+                                                   and a planted fault in a copy of each unit
+                                                   was caught. Formal equivalence closed only
+                                                   for the homography evaluator and for the
+                                                   decoder's row extract, which explains the
+                                                   decoder's fall from 83,869 to 68,965 cells.
+                                                   yosys left most points of the other units
+                                                   open within 30 to 40 minutes, because their
+                                                   registers moved into sub-modules under
+                                                   other names. The harness of that
+                                                   co-simulation is not part of the repository
 K-23  Counter latency not specified                The interface specification (section 4.2.4)
                                                    gives no latency from an event to the count
                                                    that a read returns, so the top-level
@@ -231,4 +258,14 @@ K-23  Counter latency not specified                The interface specification (
                                                    read and the CNT_CLEAR write after it, a
                                                    figure taken from the clocks of the two APB
                                                    accesses
+K-24  Pose overrun reached in a unit bench only    With display timing that follows the rules
+                                                   of the interface specification (section
+                                                   4.1) the underflow aborts a frame before
+                                                   any pose overrun can occur (section 6.3),
+                                                   so no top-level case reaches it. unit-regs
+                                                   drives the frame controller beside the
+                                                   register file with a coordinate-generator
+                                                   position of its own, so the overrun path is
+                                                   checked there, but its wiring inside the
+                                                   eye is not
 ===== ============================================ ===========================================

@@ -451,10 +451,10 @@ pa_sample_fv  c_long_service  quad served 14 clocks after it entered       sampl
 4.1 Line and branch coverage
 ----------------------------
 
-``make coverage`` after a full ``make test`` of 61 tests from a clean clone
-(60 passed, and unit-cache_rate failed as listed in the known issues and still
-wrote its data) read 57 data files. It reported 100.0 % of the line points
-(1,420 of 1,420) and 99.7 % of the branch points (1,063 of 1,066) of rtl/
+``make coverage`` after a full ``make test`` of 73 tests from a clean clone
+(72 passed, and unit-cache_rate failed as listed in the known issues and still
+wrote its data) read 69 data files. It reported 100.0 % of the line points
+(1,436 of 1,436) and 99.8 % of the branch points (1,074 of 1,076) of rtl/
 after the exclusions of dv/coverage/exclusions.txt.
 
 The files below 100 % are listed in the following table.
@@ -463,8 +463,7 @@ The files below 100 % are listed in the following table.
 File                     Line points    Branch points  Missed
 ======================== ============== ============== ==========================================
 rtl/pa_cache_dbg.sv      6 of 6         17 of 18       a debug read not issued in its first clock
-rtl/pa_coord_gen.sv      47 of 47       37 of 38       the setup state held for a clock
-rtl/pa_regs_eye.sv       87 of 87       57 of 58       DITHER value 3 made active
+rtl/pa_coord_ctl.sv      28 of 28       27 of 28       the setup state held for a clock
 ======================== ============== ============== ==========================================
 
 4.2 Cover points

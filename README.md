@@ -118,6 +118,17 @@ The results are listed in the following table.
 | 50 us memory stall, with and without layers | underflow, fallback color, counted, interrupt, next frame bit-exact | next frame exact | top-stall_underflow, top-err_stall_layers |
 | Four-frame soak with random errors on every client and a stall | no hang, every frame exact or recovered, error counters equal the memory model | as specified | top-soak_errors |
 | Every counter and every debug target read at frame end | equal to the testbench's own counts where observable | exact | top-counters_frame_end |
+| DISP_EN cleared in a frame and set again, STATUS around each cut, an eye disabled after its last quad and enabled two frames later | streams idle within 8 clocks, restart at line 0, next frame exact, STATUS follows DISP_EN, the disabled eye streams idle frames | as specified | top-restart_disp_en |
+| Source of 1000 x 600 pixels (partial header sectors and block rows) reaching every edge in clamp and border mode, DITHER 3 | every frame exact | exact | top-source_partial |
+| Every base address above 4 GB (memory answering only at its own bits 39:32) | every frame exact, counters and debug reads as specified | exact | top-address_high |
+| IRQ_ENABLE of 0x40, 0x80, 0x00 and 0x17 while tile and header errors arrive, partial W1C clears, a W1C in the latch cycle | the interrupt follows IRQ_STATUS and IRQ_ENABLE, stays low in every clock while the enable is clear, a W1C clears only its bits and leaves SLICE_LATCH set in the latch cycle | as specified | top-irq_enable, top-irq_w1c_latch |
+| LATCH_LEAD of 1 and of 259 display clocks | every latch within 8 display clocks of its event; at 259 every frame exact with no underflow, at 1 every frame underflows at its first active clock | as specified | top-latch_lead_min, top-latch_lead_short |
+| PREFETCH.LEAD 0 | prefetch counters stay at 0, no tile or header read before the latch of slice 0, frames exact up to the underflow in their first line | as specified | top-prefetch_zero |
+| EXOKAY on half of the beats of tile, header, mesh, layer and debug reads | frames, counters, status and debug reads as with OKAY | as specified | top-axi_exokay |
+| Layer strides above, equal to and below the row, 32 and 0, at odd positions and sizes | bit-exact, every visible quad read once per row at its own address | bit-exact | top-layer_stride |
+| Sampling outside the source at every edge, below -1,024 and past 4,096 pixels, W below 1/16, clamp and border color | every frame exact | exact | top-source_outside |
+| Reduced build with two layers and a lens mesh of 4-line cells (outside the reduced envelope) | frames exact up to their underflow, counters and debug reads as expected | exact up to an underflow | top-layer_mesh_reduced |
+| Pose overrun in the register-file bench with the frame controller, held on each table entry, masked and enabled | abort, POSE_OVERRUN status and interrupt, one POSE_OVERRUNS count per overrun; none when the slice ends in the clock before the latch | as specified | unit-regs |
 | Core reset alone, display reset alone (also in a frame numbered 0, and with layers and prefetch active) | next frame bit-exact, first access after each reset as specified | exact | top-reset_core, top-reset_disp, top-reset_disp_number, top-resetl_core, top-resetl_disp |
 | Commit and pose commit swept across the swap and latch cycles | outcomes as specified | as specified | unit-regs, top-commit_sweep, top-pose_sweep |
 | Prefetcher against the model's footprint, 25 scenarios (roll, scale, perspective, lens mesh, border, LEAD 0 to 8, commits, skips, aborts) | 0 footprint tiles missed | 0 | unit-scan_ahead |
@@ -137,13 +148,15 @@ The results are listed in the following table.
 | Reduced build (PA_REDUCED), 256 x 256 window at 64 of 65 clocks, PREFETCH.LEAD 8, roll 8 and -8 at scale 0.8 and 1.3 on raw tiles, roll -7 and 4 on mixed tiles, two frames | every frame bit-exact, no underflow, counters and debug reads as expected | no underflow | top-counters_reduced |
 | Reference model against SciPy map_coordinates (order 1) | 100.0 % identical on 24 random 64 x 64 homographies | within 1 LSB | model-selftest |
 | Cache protocol models (pipeline model with 2 queued quads) | no error, 649,118 and 3,724,963 states | no error | make model |
-| Line and branch points of rtl/ over make test, and the cover points of the test plan | 100.0 % of lines (1,420 of 1,420), 99.7 % of branches (1,063 of 1,066), 93 of 93 cover points hit | 90 %, 90 %, every point | make coverage |
+| Line and branch points of rtl/ over make test, and the cover points of the test plan | 100.0 % of lines (1,436 of 1,436), 99.8 % of branches (1,074 of 1,076), 93 of 93 cover points hit | 90 %, 90 %, every point | make coverage |
 | Output FIFO never delivers an entry of another frame after it resynchronizes (4 entries, both resets at any time) | proved unbounded for the 2-bit frame number (abc pdr); the wrap of the number by the argument of the specification (section 12), unit-out_fifo and the checker in simulation | proof | make formal |
 | Every issued tile read returns exactly once, tickets complete once and in order (ring of 3, tile IDs 0 to 2, any AXI order across IDs) | proved unbounded (abc pdr) | proof | make formal |
 | No tile, header, mesh or debug ID is issued while a read on it is outstanding, whatever tags the clients present (every ID pool at full size) | proved unbounded (abc pdr) | proof | make formal |
-| Every queued sample served in order within 34 clocks (queue of 2, 2 tickets, fills within 2 clocks, compositor ready every 2nd clock) | order proved unbounded (k-induction); bound proved to depth 44 (bounded) | proof | make formal |
+| Every queued sample served in order within 34 clocks (queue of 2, 2 tickets, fills within 2 clocks, compositor ready every 2nd clock) | order and bound proved unbounded (k-induction, the bound with four service-deadline invariants of the harness) | proof | make formal |
+| No layer tag has more than 16 reads in flight (layer fetch with the read engine, full size) | proved unbounded (k-induction); 16 reads on one tag reached by the cover task | proof | make formal |
 | Directory never chooses a pinned, held or pending way as victim (one half, 2 sets of 8 ways) | proved unbounded (k-induction with three invariants) | proof | make formal |
 | Time of each proof in a clean-clone CI run pinned to 2 cores beside make test | 97 s or less (out_fifo 97 s, fill_busy 85 s, tile_dir_reach 71 s, tile_dir 41 s), against a limit of 420 s | a third of the limit | make formal |
+| Time of each proof in a clean-clone CI run on 8 cores of a loaded machine, with the layer proof and the unbounded sample bound (tree 06b440c) | 307 s wall or less (layer_reach 307 s wall and 29 s of process time, sample_bound 214 s and 28 s, out_fifo 199 s and 62 s), against a limit of 420 s | a third of the limit | make formal |
 | Live tiles per 8-way set over roll -10 to +10, scale 0.8 to 1.3, identity mesh | 10 | 8 ways | make occupancy (fails) |
 | Full size, three frames, both eyes, all raw, steady head motion, roll 0, +10 and -10 with scale 0.8 (eye 0) and 1.3 (eye 1), PREFETCH.LEAD 4 | no underflow in any frame; amplification per frame 1.004 / 1.005 at roll 0, 1.011 to 1.013 / 1.007 at +10, 1.046 to 1.051 / 1.007 at -10 (eye 0 / eye 1); smallest lead 2.13 lines (6,543 pixels) | no underflow, at most 1.15 | make release (release_roll0, release_roll_plus10, release_roll_minus10) |
 | Full-width band of 512 lines at roll -10 and +10, scale 0.8, two frames, tree before the prefetch retry | no underflow; amplification 1.069 (eye 0), 1.015 (eye 1) | at most 1.15 | make release (release_band) |
@@ -152,40 +165,41 @@ The results are listed in the following table.
 | Full size, three frames, roll 0 scale 1.0, lens mesh at the limit (eye 0) and at 8 pixels (eye 1) | eye 0 no underflow, amplification 1.027 to 1.044; eye 1 underflows in every frame | no underflow within the limit | make release (release_lens_roll0) |
 | Full size, three frames, lens mesh of 15 pixels between red and blue | one underflow per eye in every frame (beyond the limit) | reported | make release (release_lens) |
 | Live tiles of the fuller cache half with a lens mesh, roll -10 to +10, scale 0.8 to 1.3, lead 4 | 510 of 512 at 5.75 pixels (roll 0, scale 1.0), 522 at 6.00 | 512 | make occupancy |
-| One eye (pa_eye_flat), ASAP7 slow corner, before placement, data pins only, full size | 1,589,609 cells, 184,544 flops, 166 macros, 376,789 um2; setup slack +147.6 ps at 320 MHz and +2,605.0 ps at 232 MHz, hold +47.9 ps and +52.3 ps; 9,352 s, peak 4.1 GB | no negative slack | make synth |
+| One eye (pa_eye_flat), ASAP7 slow corner, before placement, data pins only, full size | 1,571,458 cells, 184,528 flops, 166 macros, 375,081 um2; setup slack +169.0 ps at 320 MHz and +2,594.7 ps at 232 MHz, hold +47.9 ps and +52.3 ps; 7,586 s, peak 4.1 GB | no negative slack | make synth |
 | Shared units (pa_shared_flat: registers and display timing) | 29,456 cells, 5,807 flops, 4,223 um2; setup slack +725.1 ps and +2,905.5 ps, hold +64.8 ps and +52.3 ps | no negative slack | make synth |
 
 ## Synthesis
 
 One eye and the shared units were synthesized apart by `make synth` on the
-ASAP7 slow corner (tree e8bc8b8, whose full-size logic the later reduced
-build leaves unchanged). The units of one eye are listed in the following
-table. The report gives the worst slack per clock, not per unit. The 20
-worst core paths run from the slice-latch input into the directory's read
-stage with +147.6 ps, and no path fails.
+ASAP7 slow corner (tree c28b51d, the split units of the current RTL). The
+units of one eye are listed in the following table. The report gives the
+worst slack per clock, not per unit. The 20 worst core paths run from the
+slice-latch input into the stamp and pin registers of the directory ways with
++169.0 ps, and no path fails. The shared units gave the same figures as
+before the split.
 
 | Unit | Cells | Flops | Macros | Area (um2) |
 |---|---|---|---|---|
-| Directory (pa_tile_dir) | 522,345 | 82,294 | 0 | 71,478 |
-| Coordinate generator (pa_coord_gen) | 469,731 | 43,415 | 11 | 67,035 |
-| Sampler (pa_sampler) | 128,092 | 5,970 | 0 | 14,470 |
-| Scan-ahead generator (pa_scan_ahead) | 88,498 | 12,137 | 4 | 13,359 |
-| Lookup (pa_tile_lookup) | 85,095 | 9,609 | 8 | 12,857 |
-| Decoder (pa_decomp) | 84,268 | 6,223 | 0 | 10,107 |
-| Tile store (pa_tile_store) | 59,459 | 4,957 | 48 | 140,793 |
-| Compositor (pa_compositor) | 53,168 | 5,745 | 0 | 7,124 |
-| Header cache (pa_hdr_cache) | 26,887 | 3,640 | 4 | 4,660 |
-| Layer fetch (pa_layer_fetch) | 19,207 | 3,029 | 27 | 10,208 |
+| Directory (pa_tile_dir) | 523,490 | 82,294 | 0 | 71,782 |
+| Coordinate generator (pa_coord_gen) | 469,924 | 43,415 | 11 | 67,040 |
+| Sampler (pa_sampler) | 127,272 | 5,970 | 0 | 14,344 |
+| Scan-ahead generator (pa_scan_ahead) | 88,402 | 12,121 | 4 | 13,364 |
+| Lookup (pa_tile_lookup) | 83,761 | 9,609 | 8 | 12,689 |
+| Decoder (pa_decomp) | 68,077 | 6,223 | 0 | 8,486 |
+| Tile store (pa_tile_store) | 59,968 | 4,957 | 48 | 140,804 |
+| Compositor (pa_compositor) | 52,153 | 5,745 | 0 | 7,018 |
+| Header cache (pa_hdr_cache) | 26,756 | 3,640 | 4 | 4,618 |
+| Layer fetch (pa_layer_fetch) | 19,275 | 3,029 | 27 | 10,213 |
 | Mesh fetch (pa_mesh_fetch) | 14,904 | 2,274 | 12 | 5,217 |
-| Sample queue (pa_sample_queue) | 12,081 | 1,452 | 32 | 10,418 |
-| Fill ring (pa_fill_ring) | 8,713 | 1,483 | 12 | 4,559 |
+| Sample queue (pa_sample_queue) | 11,629 | 1,452 | 32 | 10,446 |
+| Fill ring (pa_fill_ring) | 8,717 | 1,483 | 12 | 4,560 |
 | Counters (pa_counters) | 6,084 | 932 | 0 | 854 |
-| AXI read engine (pa_axi_rd) | 4,002 | 454 | 0 | 477 |
-| Output FIFO (pa_out_fifo) | 3,390 | 624 | 8 | 2,728 |
+| AXI read engine (pa_axi_rd) | 3,972 | 454 | 0 | 472 |
+| Output FIFO (pa_out_fifo) | 3,389 | 624 | 8 | 2,730 |
 | Debug route (pa_dbg_route) | 2,415 | 258 | 0 | 315 |
 | Cache debug (pa_cache_dbg) | 943 | 19 | 0 | 93 |
 | Frame controller (pa_frame_ctrl) | 308 | 29 | 0 | 37 |
-| One eye in all | 1,589,609 | 184,544 | 166 | 376,789 |
+| One eye in all | 1,571,458 | 184,528 | 166 | 375,081 |
 | Registers (pa_regs) | 27,900 | 5,551 | 0 | 3,998 |
 | Display timing (pa_disp_timing) | 1,542 | 256 | 0 | 224 |
 
@@ -195,44 +209,93 @@ stage with +147.6 ps, and no path fails.
 configuration and the synthesis constraints, at the WC and BC corners,
 320 MHz and 232 MHz. The minimum input delays carry 150 ps of the launching
 clock tree, so hold repair buffers only paths that are short inside a unit.
-The units are listed in the following table, with the cell counts of the
-flow's synthesis step where no layout has run. Units shown as not run wait
-for their own layout runs, which take one to three hours each past 20,000
-cells.
+Units below 40,000 cells are laid out whole. The larger ones are laid out as
+their sub-units, with one instance of each replicated lane, and the parts of
+the directory and the tile store at the reduced build. The units are listed
+in the following table, largest first, with the cell count after layout or,
+where no layout has run, from the flow's synthesis step. The 16 units laid
+out with the current constraints all passed, with every net routed, no DRC
+violation and no negative slack. They ran on tree c28b51d, apart from
+pa_mesh_split and pa_nsplit (tree ff615ec) and pa_hdr_cache (an earlier tree),
+whose RTL and constraints are the same as now. The other units wait for their
+own runs, which took 5 to 60 minutes each below 10,000 cells on the shared
+machine and take one to three hours past 20,000 cells (known issues K-7).
 
 | Unit | Size | Cells | Result |
 |---|---|---|---|
-| pa_hdr_cache_flat | whole | 26,222 | 4,674.4 um2, 26,969 nets routed and 0 unrouted, 0 DRC violations; setup +321.9 / +820.1 ps, hold +26.8 / +16.7 ps (WC / BC) |
-| pa_counters_flat | whole, earlier constraints | 8,032 | 1,140.1 um2, 8,110 nets routed and 0 unrouted, 0 DRC violations; setup +1,428.9 / +1,820.9 ps, hold +30.7 / +32.5 ps (WC / BC) |
-| pa_frame_ctrl_flat | whole, earlier constraints | 340 | 39.6 um2, 384 nets routed and 0 unrouted, 0 DRC violations; setup +760.8 / +1,034.3 ps, hold +49.0 / +56.0 ps (WC / BC) |
 | pa_shared_flat | whole | 29,456 | Not run with these constraints. Two earlier attempts ran out of a 9 GB cap in detailed route |
-| pa_decomp_flat | whole | 83,869 | Not run |
-| pa_compositor_flat | whole | 53,598 | Not run |
-| pa_mesh_lane_flat | one mesh lane of the coordinate generator | 53,553 | Not run |
-| pa_scan_box_flat | probe box of the scan-ahead generator | 45,654 | Not run |
-| pa_tile_dir_half_flat | one directory half, reduced build | 44,306 | Not run |
-| pa_hom_eval_flat | homography of the coordinate generator | 33,590 | Not run |
-| pa_persp_div_flat | one divider lane | 24,182 | Not run |
-| pa_scan_issue_flat | request filter of the scan-ahead generator | 23,937 | Not run |
-| pa_tile_store_flat | reduced build | 23,299 | Not run |
-| pa_layer_fetch_flat | whole | 19,490 | Not run |
-| pa_tile_window_flat | window stage of the lookup | 18,494 | Not run |
+| pa_decomp_row_flat | row extract of the decoder | 27,388 | Not run |
+| pa_hdr_cache_flat | whole | 26,222 | 4,674.4 um2, 26,969 nets routed and 0 unrouted, 0 DRC violations; setup +321.9 / +820.1 ps, hold +26.8 / +16.7 ps (WC / BC) |
+| pa_persp_div_flat | one divider lane of the coordinate generator | 24,182 | Not run |
+| pa_tile_store_flat | whole, reduced build | 23,299 | Not run |
+| pa_tile_gather_flat | gather stage of the lookup | 20,086 | Not run |
+| pa_layer_fetch_flat | whole | 19,490 | Not run with the default memory share. An attempt with a share of 6 GB ran out of memory in detailed route |
+| pa_tile_sched_flat | scheduler of the lookup | 18,714 | Not run |
+| pa_tile_window_flat | window stage of the lookup | 18,494 | Not run with the default memory share. An attempt with a share of 6 GB ran out of memory in detailed route |
+| pa_decomp_bufs_flat | tile buffers of the decoder | 18,389 | Not run |
+| pa_scan_box_hom_flat | homography of the probe box | 17,416 | Not run |
+| pa_tile_rtt_flat | recent table of the lookup | 16,137 | Not run |
+| pa_scan_fifo_flat | probe FIFO of the scan-ahead generator | 15,751 | Not run |
 | pa_mesh_fetch_flat | whole | 15,123 | Not run |
+| pa_mesh_lane_pixel_flat | one pixel lane of the mesh lane | 13,822 | Not run |
+| pa_hom_axis_flat | one axis of the homography | 13,705 | Not run |
 | pa_sample_queue_flat | whole | 12,097 | Not run |
-| pa_nsplit_flat | one split by N | 9,227 | Not run |
-| pa_fill_ring_flat | whole | 8,752 | Not run |
-| pa_mesh_split_flat | one split of the mesh walk | 8,043 | Not run |
+| pa_compositor_ctrl_flat | control of the compositor | 12,052 | Not run |
+| pa_scan_box_end_flat | one end lane of the probe box | 11,433 | Not run |
+| pa_sample_window_flat | one channel window of the sampler | 11,270 | Not run |
+| pa_compositor_pixel_flat | one blend lane of the compositor | 11,030 | Not run |
+| pa_sample_merge_flat | merge stage of the sampler | 10,532 | Not run |
+| pa_scan_half_flat | one half of the request filter | 10,167 | Not run |
+| pa_nsplit_flat | one split by N | 7,302 | 954.0 um2, 7,361 nets routed and 0 unrouted, 0 DRC violations; setup +730.3 / +1,519.0 ps, hold +64.3 / +31.8 ps (WC / BC) |
+| pa_coord_out_flat | output stage of the coordinate generator | 9,147 | Not run |
+| pa_fill_ring_flat | whole | 8,752 | Not run with the default memory share. An attempt with a share of 3.2 GB ran out of memory in detailed route |
+| pa_mesh_split_flat | one split of the mesh walk | 6,313 | 824.8 um2, 6,374 nets routed and 0 unrouted, 0 DRC violations; setup +711.3 / +1,513.5 ps, hold +61.4 / +29.5 ps (WC / BC) |
+| pa_decomp_tile_flat | tile stage of the decoder | 7,648 | Not run |
+| pa_mesh_records_flat | records of the mesh walk | 7,227 | Not run |
+| pa_hom_w_flat | denominator of the homography | 6,784 | Not run |
+| pa_decomp_pixel_flat | one pixel unpack of the decoder | 6,294 | Not run |
+| pa_counters_flat | whole | 8,032 | With the earlier constraints: 1,140.1 um2, 8,110 nets routed and 0 unrouted, 0 DRC violations; setup +1,428.9 / +1,820.9 ps, hold +30.7 / +32.5 ps (WC / BC). A run with the current constraints and a 3 GB share ran out of memory in detailed route |
+| pa_tile_record_flat | record stage of the lookup | 6,005 | Not run |
+| pa_scan_filter_flat | filter of the request filter | 5,154 | 642.2 um2, 5,377 nets routed and 0 unrouted, 0 DRC violations; setup +750.2 / +1,020.5 ps, hold +78.5 / +46.0 ps (WC / BC) |
+| pa_coord_delay_flat | delay line of the coordinate generator | 4,845 | Not run |
+| pa_scan_box_mesh_flat | mesh bounds of the probe box | 4,727 | Not run |
+| pa_tile_dir_way_flat | one way of the directory, reduced build | 4,606 | Not run |
+| pa_tile_dir_read_flat | read stage of the directory, reduced build | 4,588 | Not run |
 | pa_recip_flat | one reciprocal | 4,522 | Not run |
 | pa_bilinear_flat | one bilinear filter of the sampler | 4,212 | Not run |
+| pa_sample_issue_flat | issue stage of the sampler | 4,185 | Not run |
 | pa_axi_rd_flat | whole | 3,959 | Not run |
+| pa_scan_walk_flat | walk of the scan-ahead generator | 3,930 | Not run |
+| pa_tile_match_flat | one match lane of the lookup | 3,868 | Not run |
 | pa_out_fifo_flat | whole | 3,412 | Not run |
-| pa_dbg_route_flat | whole | 2,415 | Not run |
-| pa_cache_dbg_flat | whole | 943 | Not run |
+| pa_coord_ctl_flat | control of the coordinate generator | 3,206 | Not run |
+| pa_tile_dir_write_flat | write stage of the directory, reduced build | 3,066 | Stopped at pin placement, because its 1,375 port bits did not fit the edge of a 40 % die. The larger die that it now has has not run |
+| pa_mesh_blend_flat | one blend of the mesh walk | 2,976 | Not run |
+| pa_scan_box_tile_flat | tile box of the probe box | 3,297 | 1,668.8 um2, 3,989 nets routed and 0 unrouted, 0 DRC violations; setup +1,408.5 / +1,697.5 ps, hold +51.3 / +4.2 ps (WC / BC) |
+| pa_dbg_route_flat | whole | 2,950 | 357.3 um2, 3,783 nets routed and 0 unrouted, 0 DRC violations; setup +1,063.5 / +1,165.1 ps, hold +145.6 / +70.7 ps (WC / BC) |
+| pa_sample_taps_flat | one tap set of the sampler | 2,356 | 236.7 um2, 2,751 nets routed and 0 unrouted, 0 DRC violations; setup +699.6 / +998.4 ps, hold +103.1 / +50.7 ps (WC / BC) |
+| pa_tile_dir_fill_flat | fill-request merge of the directory, reduced build | 2,054 | 289.1 um2, 2,127 nets routed and 0 unrouted, 0 DRC violations; setup +961.1 / +1,121.1 ps, hold +103.5 / +50.5 ps (WC / BC) |
+| pa_coord_sum_flat | one sum lane of the coordinate generator | 2,290 | 331.1 um2, 2,557 nets routed and 0 unrouted, 0 DRC violations; setup +1,574.7 / +1,913.6 ps, hold +105.8 / +51.8 ps (WC / BC) |
+| pa_mesh_lane_step_flat | step control of the mesh lane | 2,729 | 463.5 um2, 3,085 nets routed and 0 unrouted, 0 DRC violations; setup +662.4 / +956.3 ps, hold +56.1 / +30.4 ps (WC / BC) |
+| pa_tile_dir_queue_flat | queue of the directory, reduced build | 1,536 | 221.3 um2, 1,631 nets routed and 0 unrouted, 0 DRC violations; setup +588.8 / +963.8 ps, hold +102.6 / +50.7 ps (WC / BC) |
+| pa_decomp_ctrl_flat | control of the decoder | 1,059 | 143.1 um2, 1,109 nets routed and 0 unrouted, 0 DRC violations; setup +909.2 / +1,095.6 ps, hold +104.2 / +51.4 ps (WC / BC) |
+| pa_cache_dbg_flat | whole | 1,681 | 143.6 um2, 2,215 nets routed and 0 unrouted, 0 DRC violations; setup +1,065.7 / +1,164.9 ps, hold +105.2 / +52.3 ps (WC / BC) |
+| pa_mesh_walk_seq_flat | stepping of the mesh walk | 477 | 64.3 um2, 503 nets routed and 0 unrouted, 0 DRC violations; setup +886.5 / +1,081.6 ps, hold +68.5 / +34.7 ps (WC / BC) |
+| pa_frame_ctrl_flat | whole | 340 | 39.6 um2, 384 nets routed and 0 unrouted, 0 DRC violations; setup +760.8 / +1,034.3 ps, hold +115.3 / +56.2 ps (WC / BC) |
+| pa_tile_dir_set_flat | one set of the directory, reduced build | 241 | 30.0 um2, 262 nets routed and 0 unrouted, 0 DRC violations; setup +907.6 / +1,091.9 ps, hold +128.7 / +63.1 ps (WC / BC) |
 
-The sampler's window assembly, the lookup outside its window stage, the
-walks of the mesh and the scan-ahead generator and the coordinate
-generator's own pipeline have no layout of their own (known issues K-22).
-The gate-level test of make gates has not run on the reduced top.
+Note that pa_tile_dir keeps its ticket counter, prefetch cap, debug port and
+event counts outside the directory parts above, so no layout covers them
+(known issues K-22).
+
+`make gates` synthesized pa_lsr_top at the reduced build (2,223,706 cells,
+416,599 um2, 4,452 s, peak 5.3 GB) and built its window model from one
+Verilator library per unit module. After 55 minutes the window case on the
+netlist had written a third of the first frame of each eye, and that part
+held one repeating pixel pattern where the RTL model writes the image. The
+run was stopped without a verdict and the cause has not been found. The
+reset test from X has not run, because the Icarus compiler needs about 22 GB
+for this netlist (known issues K-7).
 
 ## Repository
 
@@ -283,6 +346,7 @@ The CI times are listed in the following table.
 |---|---|---|
 | .ci/run from a clean clone pinned to 2 cores, all six checks, with a synthesis, a layout and at its end a second CI run on the same machine | 4,407 s (make test 3,370 s wall and 6,062 CPU seconds, 60 passed and 1 known failing; make coverage and make formal passed, no proof above 97 s; make mutants 954 s) | 303bf04 |
 | .ci/run from a clean clone on 8 cores with a second make test beside it | 2,498 s (make test 2,087 s wall, 60 passed and 1 known failing, beside a second make test of 2,078 s; make coverage and make formal passed, no proof above 117 s; make mutants 376 s) | 445f979 |
+| .ci/run from a clean clone on 8 cores beside layouts, a gate-level simulation and other builds | make test 2,431 s wall (73 tests, 72 passed and 1 known failing); make elab and make formal passed, longest proof 307 s wall and 62 s of process time; make coverage failed on two proof reach points that the test plan listed with the simulation cover points, and passed on the same data once they were listed apart; make mutants, run apart on the same tree, killed 34 and waived 2 in 905 s | 06b440c |
 
 `make model` runs the Murphi models of the tile cache protocol,
 `make occupancy` the set-occupancy check, `make content` regenerates the
@@ -292,12 +356,13 @@ per run, `make synth` synthesizes one eye and the shared units
 separately on ASAP7 (OpenROAD flow, slang front end, -noabc, the platform's
 RAM macros) and times them at the slow corner, and `make pnr` lays out the
 units of syn/pnr at the slow and fast corners and checks the flow's reports.
-Units below 40,000 cells are laid out whole, the directory (as one of its
-halves) and the tile store at the reduced build, and the other large units as
-one lane of each replicated part, with units past 20,000 cells one at a time
-within a memory cap of 20 GB. `make gates` synthesizes pa_lsr_top at the
-reduced build with the settings of make synth, runs top-counters_reduced on
-the netlist in Verilator with the platform's cell models and runs a reset
-test from X in Icarus. These run outside CI. The
+Units below 40,000 cells are laid out whole and the larger units as their
+sub-units (the directory parts and the tile store at the reduced build), with
+units past 20,000 cells one at a time within a memory cap of 20 GB.
+`make gates` synthesizes pa_lsr_top at the reduced build with the settings of
+make synth, runs top-counters_reduced on the netlist in Verilator with the
+platform's cell models, built as one library per unit module because a flat
+build of the netlist does not fit in memory, and runs a reset test from X in
+Icarus. These run outside CI. The
 Python scripts run on /usr/bin/python3 with Debian's NumPy and SciPy, which
 .ci/run installs.
