@@ -1,5 +1,5 @@
 .. ============================================================================
-.. test_plan.rst : cover points, coverage measurement and their tests
+.. test_plan.rst : tests, cover points, proofs and coverage measurement
 .. ============================================================================
 
 ====================
@@ -10,11 +10,14 @@ Paita-LSR Test Plan
 =========================
 
 Paita-LSR is verified by the self-checking unit and top-level tests of
-``make test``, listed in dv/tests.list. The unit testbenches drive one unit or
-one cluster of units. The top-level testbench drives the flat ports of
-pa_lsr_top through the AXI memory model, the panel sinks and the CPU model,
-and compares every streamed frame with the reference model. Every test runs
-with the concurrent assertions of the bound checkers enabled.
+``make test``, listed in dv/tests.list and described in section 4, by the
+proofs of ``make formal`` and the cache protocol models of ``make model``
+(section 5), and by the mutants of ``make mutants`` (section 6). The unit
+testbenches drive one unit or one cluster of units. The top-level testbench
+drives the flat ports of pa_lsr_top through the AXI memory model, the panel
+sinks and the CPU model, and compares every streamed frame with the
+reference model. Every test runs with the concurrent assertions of the bound
+checkers enabled.
 
 The features and corner cases that the tests must reach are stated as cover
 points. Each cover point is an SVA cover property in a module named
@@ -30,7 +33,10 @@ directly.
 
 ``make coverage`` reads the line, branch and cover-point counts of the last
 ``make test`` from the coverage database and fails when a limit of section 2
-is missed or when a cover point of section 3 has not been hit.
+is missed or when a cover point of section 3 has not been hit. It takes
+every name of the form module.label in this document as a cover point, so
+the cover events of the proofs (section 5.2) are named by harness and label
+in separate columns.
 
 2. Coverage Measurement
 =======================
@@ -56,11 +62,12 @@ Code that runs once (constructors, coverage tables, static initialization)
 is compiled at -O0 in every test model, because gcc spends more than ten
 minutes at -O1 on the coverage table of an eye.
 
-The cost of the instrumentation was measured on one unit test and one
-top-level case, each built once plain and once instrumented and run side by
-side on the same loaded 8-core machine. The plain build is the tree before
-the cover modules, with slow code at -O1. The simulation times below are
-Verilator's own CPU seconds for the run.
+The cost of the instrumentation was measured by hand, outside the make
+targets, on one unit test and one top-level case. Each was built once plain,
+from the tree before the cover modules with slow code at -O1, and once
+instrumented, and the two ran side by side on the same loaded 8-core
+machine. The simulation times below are Verilator's own CPU seconds for the
+run.
 
 The measured cost is given in the following table.
 
@@ -135,8 +142,8 @@ even when it is listed as known failing.
 ===============
 
 Every table below names the test that hits each point. Where more than one
-test hits a point, the directed test is named first. The tests of section 4
-confirm every name except those marked there as not hit or not run.
+test hits a point, the directed test is named first. Every test named was
+checked against the per-test data of the make coverage run of section 7.
 
 3.1 Tile format and fill path
 -----------------------------
@@ -144,8 +151,8 @@ confirm every name except those marked there as not hit or not run.
 The decoder points take the mode of every tile that the decoder pops without
 a header or read error, paired with the mode of the tile it popped before.
 Constant, base-plus-residual (bpr) and raw tiles give nine pairs. The pair of
-an incompressible (raw) tile followed by   a constant tile is the corner case of
-the requirements. The header points take   a failed header sector read while
+an incompressible (raw) tile followed by a constant tile is the corner case of
+the requirements. The header points take a failed header sector read while
 fills wait on the sector, which covers the header SLVERR with fills for the
 same tile pending. The two read engine points are named cover properties of
 the engine's checker. One is a request held because its ID still has a read
@@ -179,7 +186,8 @@ pa_axi_rd_chk.c_all_tile_ids               every tile ID outstanding at once    
 -----------------------
 
 The AXI points decode the client from the RID of an R beat by the ID pools of
-the specification (section 11) and take the beat's RRESP, on either eye.
+the interface specification (section 11) and take the beat's RRESP, on
+either eye.
 
 The error points are listed in the following table.
 
@@ -204,18 +212,18 @@ pa_cover_top.c_axi_debug_decerr          DECERR on a debug read                 
 The directory points are counted in either half. A merge onto a pending fill
 is a demand lookup that hits a slot whose fill has not completed, whether the
 slot was allocated earlier or in the previous write-stage clock. A merge onto
-an allocation is any lookup for the tile that the write stage allocated in
-the previous clock. A replay is a demand miss without an eligible way or
+an allocation is any lookup for the tile that the write stage allocated in the
+previous clock. A replay is a demand miss without an eligible way or
 fill-queue room, and a hold keeps a request in the read stage for one clock
-while the write stage allocates in its set (specification, section 17.2). A
-forward point is a table write-back to the set of a prefetch or demand lookup
-in the clock in which that set is selected, which the registered set must
-take. It is on the same way when the read stage then hits or chooses as
-victim the way written back, and on another way otherwise. A
-prefetch drop is a prefetch lookup that the directory reports as dropped,
-and its retry is an accepted offer of a reported tile (section 14.8). The
-border points take a quad whose bilinear footprint reaches outside the source
-image in some channel, in each border mode.
+while the write stage allocates in its set (interface specification, section
+17.2). A forward point is a table write-back to the set of a prefetch or
+demand lookup in the clock in which that set is selected, which the registered
+set must take. It is on the same way when the read stage then hits or chooses
+as victim the way written back, and on another way otherwise. A prefetch drop
+is a prefetch lookup that the directory reports as dropped, and its retry is
+an accepted offer of a reported tile (section 14.8). The border points take a
+quad whose bilinear footprint reaches outside the source image in some
+channel, in each border mode.
 
 The points of the tile cache are listed in the following table.
 
@@ -248,8 +256,8 @@ pa_cover_cache.c_border_color            footprint outside the image, border col
 3.4 Registers, frames and poses
 -------------------------------
 
-The register points follow the access-phase rules of the specification
-(sections 6.2 and 6.3).
+The register points follow the access-phase rules of the interface
+specification (sections 6.2 and 6.3).
 
 The points of the register file are listed in the following table.
 
@@ -353,7 +361,7 @@ pa_cover_hdr_cache.c_hdr_prefetch_fifo_full  header prefetches                  
 pa_cover_hdr_cache.c_hdr_prefetch_fifo_empty                                            unit-hdr_cache
 pa_cover_hdr_cache.c_hdr_read_fifo_full      header sector reads                        unit-hdr_cache
 pa_cover_hdr_cache.c_hdr_read_fifo_empty                                                unit-hdr_cache
-pa_cover_hdr_cache.c_hdr_tile_fifo_full      tile reads after their header              unit-hdr_cache
+pa_cover_hdr_cache.c_hdr_tile_fifo_full      tile reads after their header              unit-axi_fill
 pa_cover_hdr_cache.c_hdr_tile_fifo_empty                                                unit-hdr_cache
 pa_cover_cache.c_lookup_wait_fifo_full       lookup passes waiting for results          unit-cache
 pa_cover_cache.c_lookup_wait_fifo_empty                                                 unit-cache
@@ -383,55 +391,423 @@ queued, and the lane takes a line's first step together with its start, so
 the next start is issued only after the previous one has left. Its full point
 is therefore replaced by c_mesh_start_held, a start waiting while the step
 credit stops the walk. The header read FIFO fills only while the AXI engine
-refuses header reads, which unit-hdr_cache does in a directed scenario.
+refuses header reads, which unit-hdr_cache does in a directed scenario. The
+tile read FIFO of the header cache fills only behind the fill ring, which
+unit-hdr_cache does not model, so the fill-path test and the top-level
+cases reach it.
 
-3.8 Behaviour checked at the ports
-----------------------------------
+4. Tests
+========
 
-Some specified behaviour is seen only at the ports and registers and has no
-cover point. The cases that check it are listed in the following table.
+Every entry of dv/tests.list is listed in this section with the condition
+that it drives and the outcome that it checks. ``make test`` runs them all. A
+test fails on an assertion of a bound checker, on a check of its own and,
+for a unit test, on a missing PASS line. dv/known_failing.txt names the
+tests that are expected to fail, and the known issues give the reason.
 
-=============================================== ========================================== ==========================
-Behaviour                                       Check                                      Test
-=============================================== ========================================== ==========================
-DISP_EN cleared in a frame and set again, a     streams idle within 8 clocks, restart at   top-restart_disp_en
-frame that starts with the eye disabled         line 0 and next frame exact, STATUS
-                                                follows DISP_EN, idle eye stream
-Source of 125 x 75 tiles, partial header        every frame exact in clamp and border      top-source_partial
-sectors and block rows, DITHER 3                mode, header cache lines by debug read
-Every base address above 4 GB                   memory answers only at its bits 39:32,     top-address_high
-                                                frames, counters and debug reads as
-                                                specified
-IRQ_ENABLE of 0x40, 0x80, 0x00 and 0x17 while   irq_eye follows status and enable at each  top-irq_enable
-tile and header errors arrive                   poll and stays low with every enable
-                                                clear, a W1C clears only its bits, status
-                                                bits match the failed reads
-W1C of SLICE_LATCH around the latch cycle       the last W1C clock that keeps the bit is   top-irq_w1c_latch
-                                                one after the last latched commit clock
-LATCH_LEAD 1 and 259 (1.33 lines), commits      every latch within 8 display clocks of     top-latch_lead_min,
-across the latch                                its event, legal tags, frames exact or     top-latch_lead_short
-                                                exact up to an underflow
-PREFETCH.LEAD 0                                 prefetch counters zero, no tile or header  top-prefetch_zero
-                                                read before the latch of slice 0, frames
-                                                exact or exact up to an underflow
-EXOKAY on tile, header, mesh, layer and debug   frames, counters, status and debug reads   top-axi_exokay
-reads, mixed with failed beats                  as without EXOKAY
-Layer strides of 0, below, equal to and above   frames exact, every visible quad read      top-layer_stride
-the row, odd positions and sizes                once per row at its own address
-Source sampled past every edge, out of range    every frame exact in clamp and border      top-source_outside
-and with W below 1/16                           mode
-Reduced build with a lens mesh and two layers   frames exact or exact up to an underflow,  top-layer_mesh_reduced
-                                                counters and debug reads of the reduced
-                                                caches
-Slice latch while the generator is still in     frame aborted, POSE_OVERRUN alone in       unit-regs
-slice s - 2, on both table entries, also when   IRQ_STATUS bits 5:0, irq_eye only when
-slice s - 2 ends in the clock after the latch   enabled, POSE_OVERRUNS and ABORTS one per
-cycle, and a latch just after slice s - 2 ended overrun and none for a later latch of the
-                                                aborted frame, no abort when the slice
-                                                ended in the clock before the latch
-=============================================== ========================================== ==========================
+4.1 Top-level cases
+-------------------
 
-3.9 Limits reached in proofs
+A top-level case is a file of dv/tests/cases, run by dv/top/run_case.sh on
+the model of pa_lsr_top. In every case the CPU model checks the slice
+latches of each frame, the COMMIT readback and the underflow counters and
+interrupt that the expectation asks for. In the cases whose names begin with
+counters, err, soak, resetl, layer, restart, source, address, axi, prefetch
+and irq it also checks every counter, the interrupt status and the debug
+reads against the memory model and its own counts. The reference model then
+checks each frame of each eye by the expectation that the case states. The
+expectations are listed in the following table.
+
+================== ======================================================================
+Expectation        Check
+================== ======================================================================
+exact              every pixel equals the reference model, the frame streamed whole and
+                   nothing underflowed
+accuracy           as exact, except that the pixels need only meet the accuracy target of
+                   the requirements
+underflow          exact up to the underflow and the fallback color after it, with
+                   UNDERFLOWS, ABORTS and the interrupt counted
+exact_or_underflow exact, or underflow as above
+aborted            the frame is not compared, and a display reset in it must raise the
+                   underflow interrupt
+stream             every quad of the frame streamed with no underflow, pixels not
+                   compared
+================== ======================================================================
+
+Where a COMMIT write falls within 2 clocks of the swap cycle as the CPU
+model estimates it from the FRAME_START interrupt, the reference model
+accepts either shadow set for that frame. The exact outcome in the swap
+cycle is checked by unit-regs.
+
+Every case also reports the fetch amplification of each frame (tile and
+header bytes at the port over the stored bytes of the footprint), the
+smallest prefetch lead after it was first reached, and the demand misses
+that no prefetch covered. A frame fails on amplification only when its case
+states a limit, as four of the release runs of section 4.5 do. No case
+fails on the lead.
+
+Cases that need no full frame run 256 lines of the 768 x 768 window and say
+so in their files. The cases of the image path, the fetch and the poses are
+listed in the following table.
+
+======================== ============================================== ============================================
+Test                     Condition                                      Outcome checked
+======================== ============================================== ============================================
+top-identity_modes       identity pose over constant,                   exact
+                         base-plus-residual and raw tiles, both eyes,
+                         one frame
+top-warp_roll            roll -10 to +10, scale 0.8 and 1.3,            accuracy
+                         perspective, lens mesh with chromatic offsets,
+                         noise and testsrc2 content, border color on
+                         eye 1, two frames
+top-roll0_raw            all raw tiles, roll 0 at scale 0.8, where a    exact, amplification and lead reported
+                         whole tile row is first needed in one line
+                         every 6.4 lines, one frame
+top-roll10_s08_raw       all raw tiles, roll +10 (eye 0) and -10 (eye   exact, amplification and lead reported
+                         1) at scale 0.8, one frame
+top-roll10_s13_raw       as top-roll10_s08_raw at scale 1.3             exact, amplification and lead reported
+top-source_partial       source of 1000 x 600 pixels (partial header    exact, DITHER 3 gives the 10-bit output,
+                         sectors and block rows) reached at every edge, header cache lines by debug read
+                         clamp on eye 0 and border color on eye 1,
+                         DITHER 3 on eye 0
+top-source_outside       256 x 256 source under a 768-pixel line, a     exact
+                         pose per slice past every edge, out of range
+                         below -1,024 and from 4,096 pixels, W below
+                         1/16, clamp and border color
+top-address_high         every base address above 4 GB, each eye's      accuracy, counters and debug reads as
+                         memory answering only at its own address bits  specified
+                         39:32
+top-pose_random          two jittered commits a slice besides the       exact
+                         steady-motion pose, at random leads from 300
+                         clocks after to 2,000 before the latch, inside
+                         the pose-change envelope, one frame
+top-pose_step_inside     pose steps at frame start and at slice starts  exact
+                         committed 4,400 to 4,500 clocks ahead, and
+                         late commits of at most 8 texels, two frames
+top-pose_step_outside    a step of about 200 source lines committed 20  underflow in frame 0, exact in frame 1
+                         clocks before its latch, at slice 12 (eye 0)
+                         and at frame start (eye 1)
+top-pose_sweep           pose commits stepped one clock a slice from 6  exact
+                         clocks after the latch to 16 before it (eye
+                         0), random leads (eye 1), three frames
+top-prefetch_zero        PREFETCH.LEAD 0, eye 1 all raw at roll 0 and   exact_or_underflow, prefetch counters at 0,
+                         scale 0.8, two frames                          no tile or header read before the latch of
+                                                                        slice 0
+top-latch_lead_min       LATCH_LEAD 1, commits swept across the latch   exact_or_underflow, every latch within 8
+                                                                        display clocks of its event, legal tags
+top-latch_lead_short     LATCH_LEAD 259 (1.33 lines), commits swept     as top-latch_lead_min
+                         across the latch
+======================== ============================================== ============================================
+
+The cases of the registers, the frame sequence and the layers are listed in
+the following table.
+
+======================== ============================================== ============================================
+Test                     Condition                                      Outcome checked
+======================== ============================================== ============================================
+top-commit_sweep         COMMIT written at -3 to +3 clocks about the    exact with the shadow set that the commit
+                         swap cycle with new BORDER_COLOR, BORDER_MODE  time selects, COMMIT read back clear after
+                         and DITHER values, three frames                its swap
+top-restart_disp_en      DISP_EN cleared in frame 1 at line 100 and set streams idle within 8 clocks, restart at
+                         again while both eyes are in the cut frame,    line 0, next frames exact, STATUS follows
+                         frame 3 cut in its blanking, eye 1 disabled    DISP_EN, idle frames on the disabled eye
+                         after its last quad and enabled two frames
+                         later
+top-eye_toggle           eye 0 disabled 4 lines before the first active underflow in the cut frame, next frame exact
+                         line and eye 1 at line 100, each enabled again
+top-irq_enable           IRQ_ENABLE of 0x40, 0x80, 0x00 and 0x17 while  irq_eye follows status and enable at each
+                         tile and header errors arrive, partial W1C     poll and stays low in every clock with every
+                         clears                                         enable clear, a W1C clears only its bits,
+                                                                        status bits match the failed reads, frames
+                                                                        exact
+top-irq_w1c_latch        W1C of SLICE_LATCH and pose commits at clocks  the last W1C clock that keeps the bit is one
+                         around the latch cycle                         after the last latched commit clock, frames
+                                                                        exact
+top-counters_frame_end   every counter and every debug target read at   equal to the testbench's own counts where
+                         frame end                                      observable, frames exact or accuracy
+top-layer_edges          layers one quad in size at every corner and    exact
+                         edge of the active area
+top-layer_bounds         layers of zero width or height, wholly outside exact
+                         and reaching past the active area
+top-layer_shadow         layer registers changed through the shadow     exact
+                         set, three frames
+top-layer_overlap        three overlapping layers of 64 quads together  accuracy (eye 0), exact (eye 1)
+                         over a warped eye buffer, dither
+top-layer_narrow         three layers of 1 to 4 quads on every line, so exact
+                         every line starts three new rows
+top-layer_wide           one layer as wide as the budget (64 quads) on  exact, every visible quad read once in the
+                         every line, eye 0 all raw at roll 10 and scale specified bursts
+                         0.8
+top-layer_cross          full-size line over 64 lines, rows of 257 and  exact_or_underflow
+                         258 quads across 4 KB and piece boundaries,
+                         above the budget
+top-layer_piece_error    failed last read of a piece (whole, last beat, exact with the whole piece transparent
+                         first beat), both layers of one line, first
+                         and last lines
+top-layer_stride         layer strides above, equal to and below the    exact (eye 0), accuracy (eye 1), every
+                         row and 0, odd positions and sizes             visible quad read once per row at its own
+                                                                        address
+======================== ============================================== ============================================
+
+The cases of errors, stalls and resets are listed in the following table.
+
+======================== ============================================== ============================================
+Test                     Condition                                      Outcome checked
+======================== ============================================== ============================================
+top-err_tile_data        SLVERR and DECERR ranges on tile data and on   exact or accuracy with fallback texels,
+                         debug reads                                    counters equal the memory model
+top-err_header           SLVERR and DECERR on header sectors, reserved  as top-err_tile_data
+                         header codes
+top-err_hdr_pending      header SLVERR while fills wait on the sector,  accuracy, counters equal the memory model
+                         incompressible tiles followed by constant
+                         tiles, layers active
+top-err_mesh_rows        SLVERR and DECERR on mesh rows, one and both   accuracy
+                         bursts of a row
+top-err_layer_rows       SLVERR and DECERR on layer rows, one and two   exact
+                         bursts
+top-tile_error           tile and header read errors, reserved codes    exact
+top-axi_exokay           EXOKAY on half of the good beats of every      frames, counters, status and debug reads as
+                         client, mixed with failed beats                without EXOKAY, each client saw EXOKAY
+top-soak_errors          four frames of random error ranges on every    accuracy, underflow in the stalled frame, no
+                         client and a 50 us stall on eye 1              hang
+top-stall_underflow      50 us memory stall in frame 1 of eye 0         underflow, next frame exact
+top-err_stall_layers     50 us stall on each eye with layers and        underflow, next frame exact or accuracy
+                         prefetch active, lens mesh on eye 1
+top-err_stall_frame0     50 us stall in the first frame after           underflow, counters of the aborted frame
+                         programming, layers active                     equal the memory model, next frame exact or
+                                                                        accuracy
+top-late_first_quad      memory stalled from frame start so the first   eye 1 underflow, next frames exact
+                         quad arrives 0.3 us before (eye 0) and 0.5 us
+                         after (eye 1) the first active clock
+top-reset_core           core reset alone at line 100 of frame 1        aborted, next frame exact, CTRL reads its
+                                                                        reset value in the first clock after the
+                                                                        reset
+top-reset_disp           display reset alone at line 100 of frame 1     aborted, next frame exact, CTRL reads as
+                                                                        written in the first clock after the reset
+top-reset_disp_number    display reset in a frame numbered 0            aborted, next frames exact
+top-resetl_core          core reset alone at line 150 of frame 1 while  as top-reset_core, accuracy on eye 0
+                         layers and prefetch are active
+top-resetl_disp          display reset alone at line 150 of frame 1     as top-reset_disp, accuracy on eye 0
+                         while layers and prefetch are active
+======================== ============================================== ============================================
+
+4.2 Reduced build
+-----------------
+
+Two cases run on the model built with PA_REDUCED, as listed in the
+following table.
+
+======================== ============================================== ============================================
+Test                     Condition                                      Outcome checked
+======================== ============================================== ============================================
+top-counters_reduced     256 x 256 window at 64 of 65 clocks,           exact, counters and debug reads of the
+                         PREFETCH.LEAD 8, roll 8 and -8 at scale 0.8    reduced caches
+                         and 1.3 on raw tiles, roll -7 and 4 on mixed
+                         tiles, two frames
+top-layer_mesh_reduced   two layers and a lens mesh of 4-line cells,    exact_or_underflow, counters and debug reads
+                         outside the reduced envelope
+======================== ============================================== ============================================
+
+4.3 Unit tests
+--------------
+
+A unit test is a testbench under dv/unit, built by ``make unit NAME=...``.
+Its expected values come from a model inside the testbench or from the
+reference model. The unit tests are listed in the following table.
+
+======================== ============================================== ============================================
+Test                     Condition                                      Outcome checked
+======================== ============================================== ============================================
+unit-cache               tile cache and sampler: warped and scattered   every quad against the filter model of the
+                         quads, quads that straddle tiles, merges onto  testbench, LOOKUPS, MISSES, PREFETCH_FILLS
+                         pending prefetches, demand and prefetch echoed and PF_LATE exact, each scenario's events
+                         on one tile (demand_prefetch), the prefetch
+                         cap, full sets with table-only references
+                         (full_set, full_set_random), debug reads,
+                         abort, reset, a frame of 10,240 quads, the
+                         write-back in the select clock
+                         (writeback_select), the drop report and the
+                         replays of section 4.6
+unit-cache_rate          quads per clock at roll 10 and scale 0.8, and  warm rate of one quad per clock, known
+                         at the geometry limit of 2 texels across and   failing at the geometry limit
+                         0.67 down
+unit-scan_ahead          25 scenarios of the prefetcher against the     no footprint tile missed, walk rate at least
+                         model footprint (roll, scale, perspective,     twice the demand rate where measured
+                         lens mesh, border, LEAD 0 to 8, commits,
+                         skips, aborts, resets)
+unit-scan_ahead_drops    7 scenarios with dropped prefetches, at the    no footprint tile missed apart from those
+                         smallest lead, dropped twice, repeated,        left to demand, every retry equal to the
+                         pending at frame end, at an abort and at a     checker's model of the retry buffer, entries
+                         pose commit                                    cleared
+unit-coord_gen           frames with meshes, the narrowest cells, W at  every coordinate exact against a
+                         its minimum, no mesh, an abort and held        double-precision computation with one floor
+                         latches, random backpressure
+unit-decomp              tiles of every mode from an encoder of the     every store write equal to the encoded tile
+                         testbench, header errors, batches of each mode or the fallback color, no batch slower than
+                                                                        8 clocks a tile
+unit-hdr_cache           merged misses, hit under miss, a bad sector    results and debug reads against the header
+                         with merged fills and its replacement,         function and the read model
+                         prefetch, debug reads against fills, a full
+                         read queue, random traffic
+unit-axi_fill            fill path and read engine against a            data and errors against the model, at least
+                         reordering, interleaving memory model with     0.95 beats a clock at 150 to 310 ns, 48 tile
+                         errors: mixed traffic, rate at 150 to 310 ns   reads in flight, held requests on busy tags
+                         and at 150 ns to 1 us, every tile ID in        (rate at 1 us reported)
+                         flight, 16 layer reads on one ID, mesh and
+                         debug tags reused while outstanding
+unit-axi_fill_seed2      unit-axi_fill at seed 2                        as unit-axi_fill
+unit-axi_fill_seed3      unit-axi_fill at seed 3                        as unit-axi_fill
+unit-layer_fetch         rows of every width class, 4 KB and piece      every quad against the memory and raster
+                         crossings, errors on the last read of a piece, model, no compositor wait at the budget, at
+                         random frames, aborts with up to 16 reads on   most 16 reads in flight per layer
+                         one ID, a reset in mid-frame, frames at the
+                         budget at 150 ns to 1 us
+unit-mesh_fetch          mesh frames with reader stalls, aborts         every vertex against a behavioural memory,
+                         mid-fetch, early end, mesh off, random row     zero offsets after an error or reset
+                         errors, a reset in mid-fetch
+unit-compositor          random frames of 0 to 3 layers and every       every quad against an independent blend and
+                         dither depth, an abort in traffic              dither
+unit-out_fifo            display timing, output FIFO and frame control: every stream quad, underflow and
+                         disable after the start entry is queued, late  resynchronization as specified
+                         enable, each reset alone in a frame, the frame
+                         number brought round by four quick restarts,
+                         other latch leads
+unit-regs                reset values, unmapped addresses and strobes,  register values and outcomes as specified, a
+                         COMMIT and pending writes swept across the     pose overrun aborting its frame with
+                         swap cycle, POSE_COMMIT across the latch       POSE_OVERRUN alone in IRQ_STATUS bits 5:0
+                         cycle, interrupts, counters, the debug window, and one POSE_OVERRUNS and ABORTS count, none
+                         pose overruns with the frame controller, a     when slice s - 2 ends in the clock before
+                         reset in traffic                               the latch, an access in the first clock
+                                                                        after the reset
+unit-async_fifo          dual-clock FIFO at several clock ratios with   word order and loss only across a reset,
+                         resets of either side                          crossing active again after it
+unit-sync                pulse and bit synchronizers at several clock   pulses delivered once, none from a reset
+                         ratios with resets of either side
+unit-fifo                pa_fifo of six shapes with random traffic,     word order and count
+                         flush and reset
+unit-ram                 RAM wrappers in their behavioural form         reads against a reference array
+unit-ram_map             RAM wrappers built with SYNTHESIS onto the     as unit-ram
+                         macro models
+======================== ============================================== ============================================
+
+4.4 Model builds and other checks
+---------------------------------
+
+The remaining entries of dv/tests.list are listed in the following table.
+
+======================== ============================================== ============================================
+Test                     Condition                                      Outcome checked
+======================== ============================================== ============================================
+top-model                build of the top-level model                   the build, on which the other top-level
+                                                                        cases wait
+top-model_reduced        build of the top-level model with PA_REDUCED   the build, on which the reduced cases wait
+model-selftest           reference model self-tests: codec,             each self-test, 99.9 % of values within 1
+                         coordinates, filter, layers, dither, compare   LSB of SciPy
+                         tool with injected faults, SciPy
+                         map_coordinates at order 1 on 24 random 64 x
+                         64 homographies
+unit-regs_header         C register header compiled against offsets and compile-time assertions
+                         reset values typed from the register map
+======================== ============================================== ============================================
+
+4.5 Release runs
+----------------
+
+``make release`` runs the full-size cases of dv/tests/cases outside CI, as
+listed in the following table.
+
+======================== ============================================== ============================================
+Case                     Condition                                      Outcome checked
+======================== ============================================== ============================================
+release_roll0            full size, three frames, all raw, steady       stream, amplification at most 1.15
+                         motion, roll 0 at scale 0.8 (eye 0) and 1.3
+                         (eye 1)
+release_roll_plus10      as release_roll0 at roll +10                   stream, amplification at most 1.15
+release_roll_minus10     as release_roll0 at roll -10                   stream, amplification at most 1.15
+release_band             full-width band of 512 lines at roll -10 and   stream, amplification at most 1.15
+                         +10, scale 0.8, two frames
+release_accuracy         one frame per eye, noise, lens mesh with       accuracy
+                         chromatic spread, roll 7 with perspective and
+                         roll -10, per-slice motion
+release_lens_limit       lens mesh at the capacity limit, roll +10      stream, accuracy of eye 0 frame 0
+                         scale 0.8 and roll -10 scale 1.3, three frames
+release_lens_roll0       roll 0 scale 1.0, lens mesh at the limit (eye  stream, which eye 1 fails as the limit
+                         0) and beyond it (eye 1), three frames         predicts
+release_lens             lens mesh beyond the limit, three frames       stream, which both eyes fail as the limit
+                                                                        predicts
+======================== ============================================== ============================================
+
+4.6 Counterexamples of the cache models
+---------------------------------------
+
+Each trace found by the cache models while the protocol was settled is kept
+in dv/tests/cases/cache_cex and replayed by a scenario of unit-cache, as
+listed in the following table.
+
+================================ ======================================================================
+Trace                            Scenario of unit-cache
+================================ ======================================================================
+hit_on_replaced_way              cex_hit_on_replaced_way
+stale_directory_read             cex_stale_directory_read
+stall_without_table_writeback    cex_stall_without_table_writeback
+table_writeback_pin_regression   cex_table_writeback_pin_regression
+younger_quad_takes_last_way      cex_younger_quad_takes_last_way
+flush_with_read_in_flight        cex_flush_with_read_in_flight
+ring_entry_across_ticket_wrap    cex_ticket_wrap (67,964 fills, so the 16-bit ticket counter wraps)
+stale_ticket_after_wrap          cex_ticket_wrap, which wraps the tickets with random demand only. The
+                                 directed trace (a record held at the head while 65,536 fills pass) is
+                                 not replayed
+================================ ======================================================================
+
+5. Proofs and Models
+====================
+
+5.1 Proofs
+----------
+
+``make formal`` runs the SymbiYosys proofs of dv/formal at reduced sizes,
+two at a time with a limit of 420 s each, and fails unless every proof passes
+and every reach task is reached. A prove task holds with no bound. Each
+property is also written as concurrent SVA in a bound checker, which runs in
+make test. The harnesses, sizes and invariants are described in
+dv/formal/README.rst. The tasks are listed in the following table.
+
+=============== ================================================ ========================== ==========
+Task            Property                                         Size                       Mode
+=============== ================================================ ========================== ==========
+out_fifo        every entry that the output FIFO shows carries   FIFO of 4 entries          prove
+                the current frame's 2-bit number and was written
+                after the last reset of either domain
+out_fifo_reach  an entry shown after a resynchronization, after  as out_fifo                cover, 40
+                each reset, after a restart and after an eye
+                disable
+fill            every issued tile read returns exactly once,     ring of 3, one header ID   prove
+                within two clocks of its last beat, and ring
+                entries leave in ticket order
+fill_reach      interleaved beats, a ring wrap, a full ring,     as fill                    cover, 24
+                held tile and header tags
+fill_busy       no tile, header, mesh or debug ID is issued      every ID pool at full size prove
+                while a read on it is outstanding, whatever tags
+                the clients present
+sample_order    every quad that enters the sample queue leaves   queue of 2, 2 tickets      prove
+                the sampler once and in entry order
+sample_bound    every queued quad leaves the sampler within 34   as sample_order            prove
+                clocks
+sample_reach    a quad served late (section 5.2)                 as sample_order            cover, 26
+tile_dir        the directory never allocates a slot that is     one half of 2 sets by 8    prove
+                pending, held, or pinned by a quad not yet       ways
+                retired
+tile_dir_reach  an allocation that replaces a valid tile         as tile_dir                bmc, 24
+layer           no layer tag has more than 16 reads in flight    full size                  prove
+layer_reach     16 reads in flight on one tag (section 5.2)      as layer                   cover, 40
+=============== ================================================ ========================== ==========
+
+The task wrap_short of the output FIFO harness, which make formal does not
+run, brings the 2-bit frame number round with frames of 2 display clocks and
+shows an entry four frames old as current, the case that the interface
+specification (section 12) rules out for software.
+
+5.2 Limits reached in proofs
 ----------------------------
 
 Some limits are reached only by the reach tasks of ``make formal``, at the
@@ -445,17 +821,37 @@ pa_layer_fv   c_limit         16 reads in flight on the tag of layer 1     layer
 pa_sample_fv  c_long_service  quad served 14 clocks after it entered       sample_reach
 ============= =============== ============================================ ============
 
-4. Measured Results
+5.3 Protocol models
+-------------------
+
+``make model`` runs the two Murphi models of dv/murphi outside CI, the
+message model of the cache slot protocol and the clock-by-clock model of
+one directory half, and fails on an error, on a deadlock and on a run longer
+than five minutes. What each model leaves out is stated in
+dv/murphi/README.rst.
+
+6. Mutants
+==========
+
+``make mutants`` applies each row of dv/mutants.tsv (old text, new text and
+the catching test of one RTL line) to a copy of the tree, runs that test,
+and fails on a survivor that carries no waiver. The catching tests are all
+unit tests. m010 and m028 are waived as equivalent, with the reason in their
+rows.
+
+7. Measured Results
 ===================
 
-4.1 Line and branch coverage
+7.1 Line and branch coverage
 ----------------------------
 
 ``make coverage`` after a full ``make test`` of 73 tests from a clean clone
-(72 passed, and unit-cache_rate failed as listed in the known issues and still
-wrote its data) read 69 data files. It reported 100.0 % of the line points
-(1,436 of 1,436) and 99.8 % of the branch points (1,074 of 1,076) of rtl/
-after the exclusions of dv/coverage/exclusions.txt.
+of tree 06b440c (72 passed, and unit-cache_rate failed as listed in the
+known issues and still wrote its data) read 69 data files. It reported
+100.0 % of the line points (1,436 of 1,436) and 99.8 % of the branch points
+(1,074 of 1,076) of rtl/ after the exclusions of dv/coverage/exclusions.txt.
+Since that tree the RTL and every test but the unit-regs testbench are
+unchanged.
 
 The files below 100 % are listed in the following table.
 
@@ -466,9 +862,16 @@ rtl/pa_cache_dbg.sv      6 of 6         17 of 18       a debug read not issued i
 rtl/pa_coord_ctl.sv      28 of 28       27 of 28       the setup state held for a clock
 ======================== ============== ============== ==========================================
 
-4.2 Cover points
+7.2 Cover points
 ----------------
 
 The same run hit every one of the 93 cover points listed in section 3. The
 hit counts and the tests that hit each point are printed by
 ``make coverage``.
+
+7.3 Mutants
+-----------
+
+``make mutants`` on tree 06b440c, run apart from CI on 8 jobs, killed 34 of
+the 36 rows and took 905 s. The two waived rows are the only ones not
+killed.
