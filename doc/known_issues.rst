@@ -125,13 +125,14 @@ K-12  Prefetch lead set in lines                   The lead is PREFETCH.LEAD lin
                                                    2 on a 768-pixel line stays below 2,048
                                                    pixels, and at full size LEAD 1 (3,072
                                                    pixels) underflows at roll 0, scale 0.8,
-                                                   where a new tile row enters (release_band
-                                                   at LEAD 1). The reset value of 4 meets the
-                                                   targets in every run. After a restart or a
-                                                   skip the walk makes about 6.5 output pixels
-                                                   per clock, and with mesh cells shorter than
-                                                   about PREFETCH.LEAD + 2 lines the walk
-                                                   waits for mesh rows
+                                                   where a new tile row enters (a full-size
+                                                   run at LEAD 1, which no case of the
+                                                   repository repeats). The reset value of 4
+                                                   meets the targets in every run. After a
+                                                   restart or a skip the walk makes about 6.5
+                                                   output pixels per clock, and with mesh
+                                                   cells shorter than about PREFETCH.LEAD + 2
+                                                   lines the walk waits for mesh rows
 K-13  Counters seen only by bounds                 HDR_ERRORS, LOOKUPS, LOOKUP_STALLS,
                                                    TICKET_WAITS and the PF counters,
                                                    PF_RETRIES and PF_RETRY_LOST among them,
