@@ -45,7 +45,8 @@ sampled synchronously by their own clock. Each must be held low for at least
 
 No port accepts a transfer while the logic behind it is in reset. During a core
 reset pready, arvalid and rready are low, and irq_eye0 and irq_eye1 are low.
-During a display reset both pixel streams are idle (valid low).
+During a display reset both pixel streams are idle (valid, sof, sol and eol
+low). Both rules hold from the first clock in which the reset input is low.
 
 Every crossing (both output FIFOs and every event synchronizer) is reset as a
 unit. Each domain's reset is synchronized into the other domain, and a crossing
@@ -62,6 +63,9 @@ rst_core_n alone    Every register returns to its reset value, so CTRL clears
                     DISP_EN and both EYE_EN bits. The display timing sees
                     DISP_EN low within 4 display clocks, stops at once and
                     holds both streams idle until software sets DISP_EN again.
+                    Until it stops, it keeps the display timing registers that
+                    it started with, so every line streamed so far still has
+                    DISP_HACT valid clocks.
                     A frame that was being streamed ends without its remaining
                     lines. Outstanding AXI reads are abandoned, because the AXI
                     subordinate is reset together with the core domain.

@@ -39,31 +39,37 @@ module pa_disp_timing
   // ==========================================================================
   // Derived timing
   // ==========================================================================
-  logic [VTOT_W-1:0] blank_lines;
-  logic [HTOT_W-1:0] last_clock;
-  logic [VTOT_W-1:0] last_line;
-  logic [HTOT_W-1:0] last_active;
-  logic [HTOT_W-1:0] latch_clock;
-  logic [VTOT_W-1:0] latch_back;
-  logic [LEAD_W-1:0] line_lead;
+  logic [ VTOT_W-1:0] blank_lines;
+  logic [ HTOT_W-1:0] last_clock;
+  logic [ VTOT_W-1:0] last_line;
+  logic [ HTOT_W-1:0] last_active;
+  logic [ HTOT_W-1:0] latch_clock;
+  logic [ VTOT_W-1:0] latch_back;
+  logic [ LEAD_W-1:0] line_lead;
+  logic               running;
+  logic [OUT_Y_W-1:0] active_lines;
 
   // The timing registers are static while DISP_EN is clear, so they are
-  // sampled here without synchronization.
+  // sampled here without synchronization. They are held while the timing
+  // runs, because a core reset returns them to their reset values before
+  // the timing has seen DISP_EN fall.
   assign line_lead = LEAD_W'(disp_cfg.htot);
 
   always_ff @(posedge clk_disp) begin
     if (!rst_disp_n) begin
-      blank_lines <= '0;
-      last_clock  <= '0;
-      last_line   <= '0;
-      last_active <= '0;
-      latch_clock <= '0;
-      latch_back  <= '0;
-    end else begin
-      blank_lines <= disp_cfg.vtot - disp_cfg.vact;
-      last_clock  <= disp_cfg.htot - 1'b1;
-      last_line   <= disp_cfg.vtot - 1'b1;
-      last_active <= HTOT_W'(disp_cfg.hact) - 1'b1;
+      blank_lines  <= '0;
+      last_clock   <= '0;
+      last_line    <= '0;
+      last_active  <= '0;
+      latch_clock  <= '0;
+      latch_back   <= '0;
+      active_lines <= '0;
+    end else if (!running) begin
+      active_lines <= disp_cfg.vact;
+      blank_lines  <= disp_cfg.vtot - disp_cfg.vact;
+      last_clock   <= disp_cfg.htot - 1'b1;
+      last_line    <= disp_cfg.vtot - 1'b1;
+      last_active  <= HTOT_W'(disp_cfg.hact) - 1'b1;
       if (disp_cfg.latch_lead <= line_lead) begin
         latch_clock <= HTOT_W'(line_lead - disp_cfg.latch_lead);
         latch_back  <= VTOT_W'(1);
@@ -98,7 +104,6 @@ module pa_disp_timing
   // ==========================================================================
   // Position counters
   // ==========================================================================
-  logic              running;
   logic [HTOT_W-1:0] hcount;
   logic [VTOT_W-1:0] vcount;
 
@@ -160,7 +165,7 @@ module pa_disp_timing
       latch_slice <= '0;
       slice_first <= '0;
     end else if (latch_now) begin
-      latch_armed <= slice_next_first < LineCountW'(disp_cfg.vact);
+      latch_armed <= slice_next_first < LineCountW'(active_lines);
       latch_line  <= latch_line + VTOT_W'(SLICE_LINES);
       latch_slice <= latch_slice + 1'b1;
       slice_first <= slice_next_first;

@@ -92,6 +92,8 @@ module pa_mesh_fetch
   burst_t                      burst;
   logic       [  MESH_IDS-1:0] tag_busy;
   logic                        tag_sel;
+  logic                        tag_waiting;
+  logic                        tag_kept;
   ring_ptr_t                   alloc_ptr;
   ring_ptr_t                   read_ptr;
   ring_ptr_t                   ring_used;
@@ -103,7 +105,19 @@ module pa_mesh_fetch
   assign page_left = (PageBeatW + 1)'(2 ** PageBeatW) - (PageBeatW + 1)'(fetch_beat[PageBeatW-1:0]);
   assign fetch_span = row_span(fetch_skip);
   assign ring_used = alloc_ptr - read_ptr;
-  assign tag_sel = tag_busy[0];
+  // A waiting request keeps its tag, although the other tag may free up
+  // while it waits for its grant.
+  assign tag_sel = tag_waiting ? tag_kept : tag_busy[0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || frame.flush) begin
+      tag_waiting <= 1'b0;
+      tag_kept    <= 1'b0;
+    end else begin
+      tag_waiting <= rd.req_valid && !rd.req_ready;
+      tag_kept    <= tag_sel;
+    end
+  end
 
   always_comb begin
     burst = (fetch_left > RowBeatsW'(MAX_ROW_BEATS)) ? burst_t'(MAX_ROW_BEATS) : burst_t'(fetch_left);

@@ -204,18 +204,30 @@ module pa_out_fifo
   // ==========================================================================
   // Stream outputs
   // ==========================================================================
+  logic stream_valid;
+  logic stream_sof;
+  logic stream_sol;
+  logic stream_eol;
+
+  // Gated by the reset itself, so that the stream is idle from the first
+  // clock of a display reset, as arvalid and pready are in a core reset.
+  assign stream.valid = stream_valid && rst_disp_n;
+  assign stream.sof   = stream_sof && rst_disp_n;
+  assign stream.sol   = stream_sol && rst_disp_n;
+  assign stream.eol   = stream_eol && rst_disp_n;
+
   always_ff @(posedge clk_disp) begin
     if (!rst_disp_n) begin
-      stream.valid <= 1'b0;
-      stream.sof   <= 1'b0;
-      stream.sol   <= 1'b0;
-      stream.eol   <= 1'b0;
+      stream_valid <= 1'b0;
+      stream_sof   <= 1'b0;
+      stream_sol   <= 1'b0;
+      stream_eol   <= 1'b0;
       stream.data  <= '0;
     end else begin
-      stream.valid <= take_head || substitute;
-      stream.sof   <= (take_head || substitute) && disp.sof;
-      stream.sol   <= (take_head || substitute) && disp.sol;
-      stream.eol   <= (take_head || substitute) && disp.eol;
+      stream_valid <= take_head || substitute;
+      stream_sof   <= (take_head || substitute) && disp.sof;
+      stream_sol   <= (take_head || substitute) && disp.sol;
+      stream_eol   <= (take_head || substitute) && disp.eol;
       if (take_head) begin
         stream.data <= head.pix;
       end else if (substitute) begin

@@ -5,6 +5,8 @@
 -f dv/checkers/pa_ctrl_chk.f
 dv/checkers/pa_scan_ahead_chk.sv
 dv/checkers/pa_scan_binds.sv
+dv/checkers/pa_dbg_route_chk.sv
+dv/checkers/pa_dbg_binds.sv
 dv/checkers/pa_cover_top.sv
 dv/checkers/pa_cover_eye.sv
 dv/checkers/pa_cover_top_binds.sv

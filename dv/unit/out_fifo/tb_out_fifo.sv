@@ -312,7 +312,7 @@ module tb_out_fifo;
     disp_reset_before <= !rst_disp_n;
     if (!rst_disp_n) begin
       active_d <= 1'b0;
-      if (disp_reset_before && stream.valid) fail("stream valid in display reset");
+      if (stream.valid) fail("stream valid in display reset");
     end else if (stream.valid) begin
       logic [QUAD_W-1:0] expected;
       logic [QUAD_W-1:0] data;
