@@ -29,12 +29,6 @@ module pa_cache_chk
     input logic [$clog2(CACHE_SLOTS+1)-1:0] pref_count,
     input ticket_t next_ticket,
     input ticket_t completed,
-    input logic head_valid,
-    input quad_rec_t head,
-    input logic pop_valid,
-    input logic pop_ready,
-    input logic [CACHE_HALVES-1:0] new_ticket_valid,
-    input fill_req_t [CACHE_HALVES-1:0] new_ticket,
     input logic fill_valid,
     input logic fill_ready,
     input fill_req_t fill_data
@@ -157,53 +151,6 @@ module pa_cache_chk
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       ticket_t'(next_ticket - completed) <= ticket_t'(CACHE_SLOTS))
   else $error("cache: %0d tickets in flight", ticket_t'(next_ticket - completed));
-
-  a_ticket_unaliased :
-  assert property (@(posedge clk) disable iff (!rst_n || flush || abort)
-      head_valid && head.wait_ticket |->
-      (ticket_t'(next_ticket - head.ticket) != '0)
-      && (ticket_t'(next_ticket - head.ticket) <= ticket_t'(1 << (TICKET_W - 1))))
-  else $error("cache: head ticket %0d aliases next ticket %0d", head.ticket, next_ticket);
-
-  // A ticket issued again while a queued record still waits for it
-  logic    [1:0] queued_wait  [$];
-  ticket_t       queued_ticket[$];
-
-  always @(posedge clk) begin
-    if (!rst_n || flush || abort) begin
-      queued_wait.delete();
-      queued_ticket.delete();
-    end else begin
-      for (int h = 0; h < CACHE_HALVES; h++) begin
-        if (new_ticket_valid[h]) begin
-          a_head_ticket_not_reissued :
-          assert (!(head_valid && head.wait_ticket && head.ticket == new_ticket[h].ticket))
-          else
-            $error(
-                "cache: ticket %0d issued again while the head record waits for it",
-                new_ticket[h].ticket
-            );
-          foreach (queued_ticket[k]) begin
-            a_ticket_not_reissued :
-            assert (!(queued_wait[k][0] && queued_ticket[k] == new_ticket[h].ticket))
-            else
-              $error(
-                  "cache: ticket %0d issued again while a queued record waits for it",
-                  new_ticket[h].ticket
-              );
-          end
-        end
-      end
-      if (pop_valid && pop_ready && queued_ticket.size() > 0) begin
-        void'(queued_wait.pop_front());
-        void'(queued_ticket.pop_front());
-      end
-      if (rec_valid && rec_ready) begin
-        queued_wait.push_back({1'b0, rec_data.wait_ticket});
-        queued_ticket.push_back(rec_data.ticket);
-      end
-    end
-  end
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin

@@ -19,7 +19,8 @@ REPOSITORY = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__f
 DEFAULT_CONTENT = os.path.join(REPOSITORY, 'build', 'content')
 
 PASS_THROUGH = ('disp', 'frames', 'pose', 'commit_lead', 'axi', 'err', 'stall', 'reset',
-                'expect', 'toggle', 'shadow', 'commit_swap', 'amplify', 'restart', 'irq', 'w1c')
+                'expect', 'toggle', 'shadow', 'commit_swap', 'amplify', 'lead_min', 'restart', 'irq',
+                'w1c')
 EXTRA_REGISTERS = ('PREFETCH',)
 DEFAULT_PREFETCH = 4
 

@@ -43,6 +43,7 @@ class Case:
         self.shadow = {0: {}, 1: {}}
         self.swap_lead = {0: {}, 1: {}}
         self.amplify_limit = None
+        self.lead_min = None
         self.address_high = {0: 0, 1: 0}
         with open(path) as handle:
             for number, raw in enumerate(handle, 1):
@@ -87,6 +88,8 @@ class Case:
             self.swap_lead[int(words[1])][int(words[2])] = int(words[3])
         elif key == 'amplify':
             self.amplify_limit = float(words[1])
+        elif key == 'lead_min':
+            self.lead_min = int(words[1])
         elif key == 'axi' and words[2] == 'high':
             self.address_high[int(words[1])] = int(words[3])
 
@@ -694,7 +697,11 @@ class Comparer:
                       'smallest slack %d pixels, from %d first reads' % (
                           lead, lead / width, line, target, slack, count))
             self.figures.setdefault(eye, []).append('lead %.2f' % (lead / width))
-        self.report(eye, frame, 'lead', None, detail)
+        passed = None
+        if case.lead_min is not None:
+            passed = line is not None and lead >= case.lead_min
+            detail += ' (limit %d)' % case.lead_min
+        self.report(eye, frame, 'lead', passed, detail)
 
     def underflow_figures(self, eye, counters):
         frames = sorted({frame for frame, name in counters if name == 'UNDERFLOWS'})

@@ -569,7 +569,7 @@ package pa_tb_pkg;
           else eye[eye_index].swap_lead[a] = b;
         end
         // Read by the frame comparison only
-        "amplify": ;
+        "amplify", "lead_min": ;
         default: bad_line(path, number, text);
       endcase
     endfunction

@@ -294,7 +294,9 @@ module tb_cache;
     if (cycle > watchdog_limit) begin
       $fatal(1, "tb_cache: watchdog expired at cycle %0d in %s", cycle, test_name);
     end
-    if (quads_out != last_out_count || (quad_queue.size() == 0 && expect_queue.size() == 0)) begin
+    // A test that holds the sampler output on purpose has not hung
+    if (quads_out != last_out_count || (quad_queue.size() == 0 && expect_queue.size() == 0)
+        || pix_ready_pct == 0) begin
       last_out_count <= quads_out;
       last_progress  <= cycle;
     end else if (cycle - last_progress > StallLimit) begin
@@ -405,6 +407,7 @@ module tb_cache;
   longint    last_write;
   logic      fill_hold;
   bit        drop_fills;
+  int        held_ticket;
 
   function automatic int tile_key(int tx, int ty);
     return ty * 1024 + tx;
@@ -459,7 +462,10 @@ module tb_cache;
         write_queue.push_back(job);
       end
 
-      if (write_queue.size() > 0 && write_queue[0].due <= cycle && cycle - last_write >= fill_gap) begin
+      // A fill with ticket held_ticket is not written, and every later fill
+      // waits behind it
+      if (write_queue.size() > 0 && write_queue[0].due <= cycle && cycle - last_write >= fill_gap
+          && int'(write_queue[0].req.ticket) != held_ticket) begin
         fill_job_t job;
         bit failed;
         job = write_queue.pop_front();
@@ -508,6 +514,21 @@ module tb_cache;
   int        echo_ty;
   int        echo_pf_tx;
   int        echo_pf_ty;
+  bit        echo_set;
+
+  // Another tile of the same half and set: one column pair right and one
+  // row up, or the reverse at the image edge
+  function automatic tile_pos_t set_partner(int tx, int ty);
+    tile_pos_t t;
+    if (ty >= 1 && tx + 2 < src_w / 8) begin
+      t.tx = tx + 2;
+      t.ty = ty - 1;
+    end else begin
+      t.tx = tx - 2;
+      t.ty = ty + 1;
+    end
+    return t;
+  endfunction
 
   for (genvar h = 0; h < CACHE_HALVES; h++) begin : g_pref
     always @(posedge clk) begin
@@ -527,6 +548,16 @@ module tb_cache;
           t.ty = echo_pf_ty;
           pref_queue[h].push_front(t);
           echo_tx = -1;
+        end
+        // Offer a prefetch of the same set in the clock after every demand lookup
+        if (echo_set && u_dut.dir_port.req_valid[h] && u_dut.dir_port.req_ready[h]) begin
+          tile_pos_t t;
+          t = set_partner(int'(u_dut.dir_port.req_tx[h]), int'(u_dut.dir_port.req_ty[h]));
+          if (set_of(t.tx, t.ty) != set_of(int'(u_dut.dir_port.req_tx[h]), int'(u_dut.dir_port.req_ty[h]))) begin
+            fail($sformatf("partner (%0d, %0d) of (%0d, %0d) in another set", t.tx, t.ty,
+                           u_dut.dir_port.req_tx[h], u_dut.dir_port.req_ty[h]));
+          end
+          pref_queue[h].push_front(t);
         end
         if (pref_queue[h].size() > 0) begin
           pref.tile_valid[h] <= 1'b1;
@@ -884,7 +915,11 @@ module tb_cache;
     fill_hold            = 1'b0;
     offer_at_release     = 1'b0;
     drop_fills           = 1'b0;
+    held_ticket          = -1;
     echo_tx              = -1;
+    echo_set             = 1'b0;
+    pair_watch           = 1'b0;
+    wrap_tile            = -1;
     echo_pct             = 0;
     wb_active            = 1'b0;
     frame.flush          = 1'b0;

@@ -202,6 +202,121 @@ always @(posedge clk) begin
   end
 end
 
+// Clocks in which the read stage is held behind an allocation of the write
+// stage in its set, by the kinds of the two requests. Each half is logged
+// per clock and the log is read after the run. A request is a demand when
+// the directory answers it in the clock after its write stage, and a
+// prefetch otherwise.
+localparam int PairAlloc  = 1;
+localparam int PairHit    = 2;
+localparam int PairHold   = 4;
+localparam int PairAnswer = 8;
+localparam int PairDrop   = 16;
+
+bit     pair_watch;
+int     pair_log         [longint];
+int     pair_set         [longint];
+longint pair_pf_behind_demand;
+longint pair_demand_behind_pf;
+longint pair_same_kind;
+
+function automatic longint pair_key(longint clock, int half);
+  return 2 * clock + half;
+endfunction
+
+function automatic bit pair_has(longint clock, int half, int bits);
+  longint key;
+  key = pair_key(clock, half);
+  return pair_log.exists(key) && (pair_log[key] & bits) != 0;
+endfunction
+
+for (genvar h = 0; h < CACHE_HALVES; h++) begin : g_pair
+  always @(posedge clk) begin
+    if (rst_n && pair_watch) begin
+      int bits;
+      bits = 0;
+      if (u_dut.u_dir.g_half[h].u_half.do_alloc) bits |= PairAlloc;
+      if (u_dut.u_dir.g_half[h].u_half.do_hit) bits |= PairHit;
+      if (u_dut.u_dir.g_half[h].u_half.r_hold) bits |= PairHold;
+      if (u_dut.dir_port.rsp_valid[h]) bits |= PairAnswer;
+      if (pref.tile_drop[h]) bits |= PairDrop;
+      if (bits != 0) begin
+        pair_log[pair_key(cycle, h)] = bits;
+      end
+      if (u_dut.u_dir.g_half[h].u_half.w_valid) begin
+        pair_set[pair_key(cycle, h)] = int'(u_dut.u_dir.g_half[h].u_half.w_set);
+      end
+    end
+  end
+end
+
+task automatic pair_start();
+  pair_log.delete();
+  pair_set.delete();
+  pair_watch = 1'b1;
+endtask
+
+// The held request is the next one to leave the write stage after the
+// allocation, by a hit, an allocation, an answer or a drop report
+task automatic pair_count();
+  pair_watch            = 1'b0;
+  pair_pf_behind_demand = 0;
+  pair_demand_behind_pf = 0;
+  pair_same_kind        = 0;
+  foreach (pair_log[key]) begin
+    longint clock;
+    longint alloc_at;
+    longint next_at;
+    int     half;
+    bit     demand_ahead;
+    bit     demand_held;
+    if ((pair_log[key] & PairHold) == 0) begin
+      continue;
+    end
+    clock    = key / 2;
+    half     = int'(key % 2);
+    alloc_at = -1;
+    next_at  = -1;
+    for (longint c = clock; c >= clock - 1 && alloc_at < 0; c--) begin
+      if (pair_has(c, half, PairAlloc)) begin
+        alloc_at = c;
+      end
+    end
+    if (alloc_at < 0) begin
+      fail($sformatf("half %0d held in clock %0d with no allocation in the write stage", half,
+                     clock));
+      continue;
+    end
+    for (longint c = alloc_at + 1; c <= alloc_at + 64 && next_at < 0; c++) begin
+      if (pair_has(c, half, PairAlloc | PairHit) || pair_has(c + 1, half, PairAnswer | PairDrop)) begin
+        next_at = c;
+      end
+    end
+    if (next_at < 0) begin
+      fail($sformatf("half %0d held in clock %0d, and no request followed the allocation", half,
+                     clock));
+      continue;
+    end
+    if (pair_set.exists(pair_key(next_at, half))
+        && pair_set[pair_key(next_at, half)] != pair_set[pair_key(alloc_at, half)]) begin
+      fail($sformatf("half %0d held in clock %0d behind an allocation in set %0d, but in set %0d",
+                     half, clock, pair_set[pair_key(alloc_at, half)],
+                     pair_set[pair_key(next_at, half)]));
+    end
+    demand_ahead = pair_has(alloc_at + 1, half, PairAnswer);
+    demand_held  = pair_has(next_at + 1, half, PairAnswer);
+    if (demand_ahead && !demand_held) begin
+      pair_pf_behind_demand++;
+    end else if (!demand_ahead && demand_held) begin
+      pair_demand_behind_pf++;
+    end else begin
+      pair_same_kind++;
+    end
+  end
+  $display("%s: hold clocks, prefetch behind demand %0d, demand behind prefetch %0d, same kind %0d",
+           test_name, pair_pf_behind_demand, pair_demand_behind_pf, pair_same_kind);
+endtask
+
 task automatic test_demand_prefetch();
   test_name = "demand_prefetch";
   clear_counts();
@@ -210,6 +325,7 @@ task automatic test_demand_prefetch();
   traffic(20, 150, 90, 1, 100, 90);
   echo_pct = 70;
   start_frame();
+  pair_start();
   queue_frame_region(24, 64, 0);
   // Prefetch ahead along the same rows
   for (int k = 0; k < 200; k++) begin
@@ -220,10 +336,43 @@ task automatic test_demand_prefetch();
   wait (pref_queue[0].size() == 0 && pref_queue[1].size() == 0);
   wait_idle(20000);
   report("demand_prefetch");
+  pair_count();
   check_counts();
   expect_event("demand and prefetch merged in flight", ev_merge);
   expect_event("lookup held behind an allocation in its set", ev_hold);
   expect_event("write forwarded into the set being selected", ev_forward);
+  expect_event("prefetch fill", count_prefetch_fill);
+
+  // Demand D1, its prefetch P1 of the same set in the next clock, then
+  // demand D2 of that set. P1 waits behind the allocation of D1, and D2
+  // behind that of P1. Quads go in every other clock, so that P1 finds
+  // a free clock at the directory.
+  test_name = "demand_prefetch_set";
+  clear_counts();
+  set_source(512, 512, BORDER_CLAMP, 42, 0);
+  traffic(20, 60, 100, 1, 100, 100);
+  start_frame();
+  pair_start();
+  echo_set = 1'b1;
+  for (int g = 0; g < 24; g++) begin
+    int tx;
+    int ty;
+    tx = 2 * (4 + (7 * g) % 24) + g % 2;
+    ty = 8 + g;
+    tile_quad(g, 0, '{tx, tx, tx}, '{ty, ty, ty});
+    repeat (2) @(posedge clk);
+    tile_quad(g, 1, '{tx + 4, tx + 4, tx + 4}, '{ty - 2, ty - 2, ty - 2});
+    repeat (2) @(posedge clk);
+  end
+  wait_idle(20000);
+  echo_set = 1'b0;
+  wait (pref_queue[0].size() == 0 && pref_queue[1].size() == 0);
+  wait_idle(20000);
+  report(test_name);
+  pair_count();
+  check_counts();
+  expect_event("prefetch held behind a demand allocation of its set", pair_pf_behind_demand);
+  expect_event("demand held behind a prefetch allocation of its set", pair_demand_behind_pf);
   expect_event("prefetch fill", count_prefetch_fill);
 endtask
 
@@ -1013,6 +1162,170 @@ task automatic cex_ticket_wrap();
   end
 endtask
 
+// Record R waits in the sample queue behind 64 fillers while the sampler
+// is held. Prefetches then take 65,535 further tickets, so the counter
+// issues R's ticket again. That fill is held, the sampler released, and R
+// must wait for it and then sample its own tile.
+//
+// Prefetched slots are touched PREFETCH.LEAD lines past the demand
+// position, so with the demand position standing still they stay recent,
+// and the cap of 384 PREFETCHED slots stops the prefetches after one
+// round. Each round therefore fills 8 ways of 23 sets per half (368 slots,
+// below the cap) and then moves the demand position 6 lines on with one
+// quad in a spare set, so that the next round replaces the last one.
+localparam int WrapFillers = 64;
+localparam int WrapSets    = 23;
+localparam int WrapStep    = 6;
+
+int     wrap_tile;
+int     wrap_ticket;
+int     wrap_issues;
+int     wrap_line;
+longint wrap_done  [$];
+longint wrap_issued[$];
+longint wrap_out;
+
+always @(posedge clk) begin
+  if (rst_n && wrap_tile >= 0) begin
+    if (fill_req.valid && fill_req.ready) begin
+      if (wrap_ticket < 0 && tile_key(fill_req.data.tx, fill_req.data.ty) == wrap_tile) begin
+        wrap_ticket = int'(fill_req.data.ticket);
+      end
+      if (wrap_ticket >= 0 && int'(fill_req.data.ticket) == wrap_ticket) begin
+        wrap_issues++;
+        wrap_issued.push_back(cycle);
+      end
+    end
+    if (fill_done.done_valid && wrap_ticket >= 0 && int'(fill_done.done_ticket) == wrap_ticket) begin
+      wrap_done.push_back(cycle);
+    end
+    if (pix.valid && pix.ready && int'(pix.data.line) == wrap_line && pix.data.qx == 0) begin
+      wrap_out = cycle;
+    end
+  end
+end
+
+// Tile `index` of a set in one half of the 2048-pixel source
+function automatic int wrap_column(int set, int half, int index);
+  return set_column(set, index % 256, half) + 2 * CACHE_SETS * ((index / 256) % 2);
+endfunction
+
+task automatic cex_stale_ticket_after_wrap();
+  int     tx;
+  int     ty;
+  int     line;
+  int     rounds;
+  int     waited;
+  longint start;
+  bit     refused;
+
+  cex_start("cex_stale_ticket_after_wrap", 210);
+  set_source(2048, 2048, BORDER_CLAMP, 210, 0);
+  cfg.pf_lead = PF_LEAD_W'(4);
+  traffic(10, 20, 100, 1, 100, 0);
+  wrap_ticket = -1;
+  wrap_issues = 0;
+  wrap_line   = 1;
+  wrap_out    = -1;
+  wrap_done.delete();
+  wrap_issued.delete();
+  start = cycle;
+
+  // Fillers and R with the sampler held
+  tx = wrap_column(63, 0, 100);
+  for (int k = 0; k < WrapFillers; k++) begin
+    tile_quad(0, k, '{tx, tx, tx}, '{100, 100, 100});
+  end
+  tx        = wrap_column(62, 1, 100);
+  wrap_tile = tile_key(tx, 100);
+  tile_quad(wrap_line, 0, '{tx, tx, tx}, '{100, 100, 100});
+  waited = 0;
+  while (wrap_done.size() == 0 && waited < 5000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (wrap_done.size() == 0) begin
+    fail("the fill of record R never completed");
+  end
+  held_ticket = wrap_ticket;
+
+  // Rounds of prefetches until R's ticket is issued again
+  line    = wrap_line;
+  rounds  = 0;
+  refused = 1'b0;
+  while (wrap_issues < 2 && !refused && wrap_done.size() == 1) begin
+    for (int k = 0; k < CACHE_WAYS; k++) begin
+      for (int s = 0; s < WrapSets; s++) begin
+        for (int h = 0; h < CACHE_HALVES; h++) begin
+          prefetch(wrap_column(s, h, CACHE_WAYS * rounds + k), (CACHE_WAYS * rounds + k) % 256);
+        end
+      end
+    end
+    waited = 0;
+    while (wrap_issues < 2 && pref_queue[0].size() + pref_queue[1].size() > 0 && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (wrap_issues >= 2) begin
+      break;
+    end
+    if (waited >= 5000) begin
+      refused = 1'b1;
+      fail($sformatf("prefetches refused in round %0d with %0d queued", rounds,
+                     pref_queue[0].size() + pref_queue[1].size()));
+      break;
+    end
+    repeat (20) @(posedge clk);
+    wait (wrap_issues >= 2 || (write_queue.size() == 0 && done_queue.size() == 0));
+    if (wrap_issues >= 2) begin
+      break;
+    end
+
+    // Demand position on by WrapStep lines
+    line += WrapStep;
+    ty = 44 + rounds / 80;
+    tx = wrap_column(24 + (rounds / 2) % 40, rounds % 2, ty);
+    tile_quad(line, 0, '{tx, tx, tx}, '{ty, ty, ty});
+    waited = 0;
+    while (!fetch_count.exists(tile_key(tx, ty)) && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!fetch_count.exists(tile_key(tx, ty))) begin
+      refused = 1'b1;
+      fail($sformatf("demand quad of round %0d never looked up its tile", rounds));
+    end
+    rounds++;
+  end
+  pref_queue[0].delete();
+  pref_queue[1].delete();
+
+  // Release the sampler while R's ticket is in flight again
+  if (wrap_issues >= 2) begin
+    repeat (200) @(posedge clk);
+    pix_ready_pct = 100;
+    repeat (1000) @(posedge clk);
+    if (wrap_out >= 0) begin
+      fail("record R sampled while its ticket was in flight again");
+    end
+    if (quads_out < WrapFillers) begin
+      fail($sformatf("%0d of the %0d fillers ahead of R sampled", quads_out, WrapFillers));
+    end
+  end else begin
+    fail($sformatf("ticket %0d issued %0d times", wrap_ticket, wrap_issues));
+  end
+  held_ticket   = -1;
+  pix_ready_pct = 100;
+  wait_idle(50000);
+  report(test_name);
+  $display("%s: %0d rounds, ticket %0d issued at clocks %p, completed at %p, R out at %0d, %0d clocks",
+           test_name, rounds, wrap_ticket, wrap_issued, wrap_done, wrap_out, cycle - start);
+  if (wrap_done.size() != 2 || wrap_out < 0 || wrap_out <= wrap_done[1]) begin
+    fail($sformatf("record R out at clock %0d, its ticket completed at %p", wrap_out, wrap_done));
+  end
+  wrap_tile = -1;
+endtask
+
 // ============================================================================
 // Table write-backs in the select clock of a lookup
 // ============================================================================
@@ -1526,6 +1839,7 @@ task automatic run_one(string name);
     "cex_younger_quad_takes_last_way": cex_younger_quad_takes_last_way();
     "cex_flush_with_read_in_flight": cex_flush_with_read_in_flight();
     "cex_ticket_wrap": cex_ticket_wrap();
+    "cex_stale_ticket_after_wrap": cex_stale_ticket_after_wrap();
     "writeback_select": test_writeback_select();
     default: fail($sformatf("unknown test %s", name));
   endcase
@@ -1564,7 +1878,8 @@ task automatic run_tests(string name);
         "cex_table_writeback_pin_regression",
         "cex_younger_quad_takes_last_way",
         "cex_flush_with_read_in_flight",
-        "cex_ticket_wrap"
+        "cex_ticket_wrap",
+        "cex_stale_ticket_after_wrap"
     };
   end else begin
     names = '{name};

@@ -61,6 +61,7 @@ module tb_coord_gen;
   int          exp_qx;
   longint      first_cycle;
   longint      last_cycle;
+  real         frame_rate;
 
   longint      coords_checked;
   longint      pixels_checked;
@@ -400,8 +401,9 @@ module tb_coord_gen;
       $display("ERROR: extra quad after the frame %s", name);
       errors++;
     end
+    frame_rate = real'(quads_seen) / real'(last_cycle - first_cycle + 1);
     $display("frame %-12s %5d x %4d quads %8d rate %0.4f quads/clock", name, 4 * int'(disp.hact),
-             int'(disp.vact), quads_seen, real'(quads_seen) / real'(last_cycle - first_cycle + 1));
+             int'(disp.vact), quads_seen, frame_rate);
     @(negedge clk);
     frame_if.run = 1'b0;
     latch_enable = 1'b0;
@@ -446,6 +448,10 @@ module tb_coord_gen;
     check_stride = 3;
     start_frame();
     finish_frame("768-rate");
+    if (frame_rate < 1.0) begin
+      $display("ERROR: 768-rate frame at %0.6f quads/clock, below one quad per clock", frame_rate);
+      errors++;
+    end
 
     // Narrowest cells with extreme offsets, random ready
     setup_frame(128, 64, 1'b1);
