@@ -39,14 +39,14 @@ DR-2  Header sectors thrash at roll 10     high     One-byte headers in 32-byte 
       degrees                                       of 8 x 4 tiles, 128-sector header    release_roll_minus10 and release_band,
                                                     cache, header prefetch               amplification with header bytes checked against
                                                                                          1.15), top-roll10_s08_raw and top-roll10_s13_raw
-                                                                                         (the same figure on the 768 window, reported only)
+                                                                                         (the same limit on the 768 window, checked per frame)
 DR-3  Demand and prefetch allocate the     high     One in-order allocation stage per    make model (lookup pipeline model), make formal
       same tile or victim in one set                half, merge on tile, hold on set,    (tile_dir), unit-cache (demand_prefetch, in which
                                                     in-flight ways never victims         prefetches echo demand lookups on the same tile
                                                                                          and on nearby rows, and merges and holds must
-                                                                                         occur). A demand and a prefetch of two tiles of
-                                                                                         one set in consecutive clocks are not driven on
-                                                                                         purpose
+                                                                                         occur), unit-cache (demand_prefetch_set, a demand
+                                                                                         and a prefetch of two tiles of one set in
+                                                                                         consecutive clocks, with holds in both orders)
 DR-4  Pin numbers wrap within a frame      medium   Pins as wide as a frame's quad       unit-cache (frame, 10,240 quads), every top-level
                                                     count, cleared by flush              case of 768 lines and make release, all with the
                                                                                          victim assertions of DR-1
@@ -88,7 +88,7 @@ DR-12 A hashed set index crowds the live   high     Set index from the tile colu
       band into a few sets                          occupancy checked by script (since   release (release_roll0, release_roll_plus10,
                                                     replaced, see R2-2 and DR-14)        release_roll_minus10, amplification checked
                                                                                          against 1.15), top-roll0_raw, top-roll10_s08_raw,
-                                                                                         top-roll10_s13_raw (amplification reported only)
+                                                                                         top-roll10_s13_raw (amplification checked too)
 DR-13 One pin write per clock gives half   medium   Each half takes one lookup and one   unit-cache_rate (quads per clock at the geometry
       rate at the geometry limit                    pin write per clock                  limit, known failing)
 R2-1  Quads left in the compositor after a high     After an abort the compositor drops  unit-compositor (abort in traffic),

@@ -443,8 +443,12 @@ Every case also reports the fetch amplification of each frame (tile and
 header bytes at the port over the stored bytes of the footprint), the
 smallest prefetch lead after it was first reached, and the demand misses
 that no prefetch covered. A frame fails on amplification only when its case
-states a limit, as four of the release runs of section 4.5 do. No case
-fails on the lead.
+states a limit, as the three roll cases and four of the release runs of
+section 4.5 do. A frame fails on the lead only when its case states a
+smallest lead in pixels (lead_min), as the three roll cases do, or when the
+lead never reaches that figure. The lead is measured from the tile reads at
+the port to the panel position, which stands in for the distance between the
+prefetch walk and the demand position.
 
 Cases that need no full frame run 256 lines of the 768 x 768 window and say
 so in their files. The cases of the image path, the fetch and the poses are
@@ -460,12 +464,12 @@ top-warp_roll            roll -10 to +10, scale 0.8 and 1.3,            accuracy
                          perspective, lens mesh with chromatic offsets,
                          noise and testsrc2 content, border color on
                          eye 1, two frames
-top-roll0_raw            all raw tiles, roll 0 at scale 0.8, where a    exact, amplification and lead reported
-                         whole tile row is first needed in one line
+top-roll0_raw            all raw tiles, roll 0 at scale 0.8, where a    exact, amplification at most 1.15, prefetch
+                         whole tile row is first needed in one line     lead at least 2,048 pixels
                          every 6.4 lines, one frame
-top-roll10_s08_raw       all raw tiles, roll +10 (eye 0) and -10 (eye   exact, amplification and lead reported
+top-roll10_s08_raw       all raw tiles, roll +10 (eye 0) and -10 (eye   as top-roll0_raw
                          1) at scale 0.8, one frame
-top-roll10_s13_raw       as top-roll10_s08_raw at scale 1.3             exact, amplification and lead reported
+top-roll10_s13_raw       as top-roll10_s08_raw at scale 1.3             as top-roll0_raw
 top-source_partial       source of 1000 x 600 pixels (partial header    exact, DITHER 3 gives the 10-bit output,
                          sectors and block rows) reached at every edge, header cache lines by debug read
                          clamp on eye 0 and border color on eye 1,
@@ -621,13 +625,20 @@ Test                     Condition                                      Outcome 
 unit-cache               tile cache and sampler: warped and scattered   every quad against the filter model of the
                          quads, quads that straddle tiles, merges onto  testbench, LOOKUPS, MISSES, PREFETCH_FILLS
                          pending prefetches, demand and prefetch echoed and PF_LATE exact, each scenario's events
-                         on one tile (demand_prefetch), the prefetch
+                         on one tile (demand_prefetch), a prefetch of
+                         another tile of the demand's set in the next
+                         clock, with holds counted in both orders
+                         (demand_prefetch_set), the prefetch
                          cap, full sets with table-only references
                          (full_set, full_set_random), debug reads,
                          abort, reset, a frame of 10,240 quads, the
                          write-back in the select clock
                          (writeback_select), the drop report and the
                          replays of section 4.6
+unit-cache_wrap          the tile cache bench with a record held at the the record waits for the fill of its reissued
+                         head of the sample queue while 65,546 fills    ticket and samples its own tile, every quad
+                         wrap the 16-bit ticket counter back to its     exact
+                         ticket (cex_stale_ticket_after_wrap)
 unit-cache_rate          quads per clock at roll 10 and scale 0.8, and  warm rate of one quad per clock, known
                          at the geometry limit of 2 texels across and   failing at the geometry limit
                          0.67 down
@@ -754,9 +765,8 @@ table_writeback_pin_regression   cex_table_writeback_pin_regression
 younger_quad_takes_last_way      cex_younger_quad_takes_last_way
 flush_with_read_in_flight        cex_flush_with_read_in_flight
 ring_entry_across_ticket_wrap    cex_ticket_wrap (67,964 fills, so the 16-bit ticket counter wraps)
-stale_ticket_after_wrap          cex_ticket_wrap, which wraps the tickets with random demand only. The
-                                 directed trace (a record held at the head while 65,536 fills pass) is
-                                 not replayed
+stale_ticket_after_wrap          cex_stale_ticket_after_wrap, run alone as unit-cache_wrap (a record
+                                 held at the head while 65,546 fills pass in rounds of 368 prefetches)
 ================================ ======================================================================
 
 5. Proofs and Models

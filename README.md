@@ -104,18 +104,18 @@ The results are listed in the following table.
 | Identity pose, constant, base-plus-residual and raw tiles, both eyes | bit-exact, no underflow | bit-exact | top-identity_modes |
 | Roll up to 10 degrees, scale 0.8 and 1.3, perspective, lens mesh with chromatic spread, noise and testsrc2 content | 100.0 % of channels within 1 LSB, largest error 0 LSB | 99.9 % within 1 LSB, never over 2 LSB | top-warp_roll |
 | All-raw tiles at roll 0 scale 0.8, roll +10 and -10 at scale 0.8 and 1.3 | no underflow, frame exact | no underflow | top-roll0_raw, top-roll10_s08_raw, top-roll10_s13_raw |
-| Fetch amplification on the 768 window (tile and header bytes over the footprint) | 1.004 (roll 0 and roll 10 at scale 0.8), 1.015 (roll 10 at scale 1.3) | at most 1.15 | top-roll0_raw, top-roll10_s08_raw, top-roll10_s13_raw |
-| Smallest prefetch lead after it was first reached, measured at the panel | 3.49 to 7.73 lines | at least 2,048 pixels (2.67 lines) | top-roll0_raw, top-roll10_s08_raw, top-roll10_s13_raw |
+| Fetch amplification on the 768 window (tile and header bytes over the footprint), checked per frame | 1.004 (roll 0 and roll 10 at scale 0.8), 1.015 (roll 10 at scale 1.3) | at most 1.15 | top-roll0_raw, top-roll10_s08_raw, top-roll10_s13_raw |
+| Smallest prefetch lead after it was first reached, measured from the tile reads to the panel, checked per frame | 3.49 to 7.73 lines (2,680 to 5,935 pixels) | at least 2,048 pixels (2.67 lines) | top-roll0_raw, top-roll10_s08_raw, top-roll10_s13_raw |
 | Demand misses that no prefetch covered (MISSES over MISSES + PREFETCH_FILLS) | 1.04 % and 0.03 % at roll 0 (eye 0 and 1), 0 % at roll 10, the same before and after the prefetch retry, because these cases drop no prefetch | reported | top-roll0_raw, top-roll10_s08_raw, top-roll10_s13_raw |
 | CPU pose commits at random points, per-slice pose checks | every frame exact, no underflow | exact | top-pose_random, top-pose_sweep |
 | Pose step outside the pose-change envelope | underflow as specified, next frame exact | as specified | top-pose_step_outside |
 | Pose step inside the pose-change envelope | no underflow, every frame exact, amplification up to 1.610 (eye 1 frame 1, where the step revisits rows already read) | no underflow | top-pose_step_inside |
 | Layers at column 0, the last quad column, first and last line, one quad, clipped and shadowed | bit-exact | bit-exact | top-layer_edges, top-layer_bounds, top-layer_shadow |
-| Three overlapping narrow layers at the layer budget | bit-exact, no underflow | no underflow | top-layer_overlap |
+| Three overlapping narrow layers at the layer budget | bit-exact on eye 1, within the accuracy target on eye 0, no underflow | no underflow | top-layer_overlap |
 | Layers at the budget: three layers of 1 to 4 quads on every line, one layer as wide as the budget, read errors on the last read of a piece | bit-exact, no underflow, every visible quad read once in the specified bursts, 16 reads in flight on each layer ID | no underflow | top-layer_narrow, top-layer_wide, top-layer_piece_error |
 | Rows of 257 and 258 quads crossing a 4 KB and a piece boundary on every line, 3072-pixel lines (1 and 2 quads above the budget) | bit-exact, no underflow | exact, underflow allowed | top-layer_cross |
-| SLVERR and DECERR on tile data, headers (also with fills pending), mesh rows, layer rows and debug reads | outcomes as specified, counters equal the memory model, next frame exact | as specified | top-err_tile_data, top-err_header, top-err_hdr_pending, top-err_mesh_rows, top-err_layer_rows, top-tile_error |
-| 50 us memory stall, with and without layers | underflow, fallback color, counted, interrupt, next frame bit-exact | next frame exact | top-stall_underflow, top-err_stall_layers |
+| SLVERR and DECERR on tile data, headers (also with fills pending), mesh rows, layer rows and debug reads | outcomes as specified, frames exact or within the accuracy target with fallback texels, counters equal the memory model (not checked by top-tile_error) | as specified | top-err_tile_data, top-err_header, top-err_hdr_pending, top-err_mesh_rows, top-err_layer_rows, top-tile_error |
+| 50 us memory stall, with and without layers | underflow, fallback color, counted, interrupt, next frame bit-exact (accuracy target on the eye with a lens mesh) | next frame exact | top-stall_underflow, top-err_stall_layers |
 | Four-frame soak with random errors on every client and a stall | no hang, every frame exact or recovered, error counters equal the memory model | as specified | top-soak_errors |
 | Every counter and every debug target read at frame end | equal to the testbench's own counts where observable | exact | top-counters_frame_end |
 | DISP_EN cleared in a frame and set again, STATUS around each cut, an eye disabled after its last quad and enabled two frames later | streams idle within 8 clocks, restart at line 0, next frame exact, STATUS follows DISP_EN, the disabled eye streams idle frames | as specified | top-restart_disp_en |
@@ -125,24 +125,24 @@ The results are listed in the following table.
 | LATCH_LEAD of 1 and of 259 display clocks | every latch within 8 display clocks of its event; at 259 every frame exact with no underflow, at 1 every frame underflows at its first active clock | as specified | top-latch_lead_min, top-latch_lead_short |
 | PREFETCH.LEAD 0 | prefetch counters stay at 0, no tile or header read before the latch of slice 0, frames exact up to the underflow in their first line | as specified | top-prefetch_zero |
 | EXOKAY on half of the beats of tile, header, mesh, layer and debug reads | frames, counters, status and debug reads as with OKAY | as specified | top-axi_exokay |
-| Layer strides above, equal to and below the row, 32 and 0, at odd positions and sizes | bit-exact, every visible quad read once per row at its own address | bit-exact | top-layer_stride |
+| Layer strides above, equal to and below the row, 32 and 0, at odd positions and sizes | bit-exact on eye 0, within the accuracy target on eye 1, every visible quad read once per row at its own address | bit-exact | top-layer_stride |
 | Sampling outside the source at every edge, below -1,024 and past 4,096 pixels, W below 1/16, clamp and border color | every frame exact | exact | top-source_outside |
 | Reduced build with two layers and a lens mesh of 4-line cells (outside the reduced envelope) | frames exact up to their underflow, counters and debug reads as expected | exact up to an underflow | top-layer_mesh_reduced |
 | Pose overrun in the register-file bench with the frame controller, held on each table entry, masked and enabled | abort, POSE_OVERRUN status and interrupt, one POSE_OVERRUNS count per overrun; none when the slice ends in the clock before the latch | as specified | unit-regs |
-| Core reset alone, display reset alone (also in a frame numbered 0, and with layers and prefetch active) | next frame bit-exact, first access after each reset as specified | exact | top-reset_core, top-reset_disp, top-reset_disp_number, top-resetl_core, top-resetl_disp |
+| Core reset alone, display reset alone (also in a frame numbered 0, and with layers and prefetch active) | next frame bit-exact (accuracy target on eye 0 of the resetl cases), first access after each reset as specified | exact | top-reset_core, top-reset_disp, top-reset_disp_number, top-resetl_core, top-resetl_disp |
 | Commit and pose commit swept across the swap and latch cycles | outcomes as specified | as specified | unit-regs, top-commit_sweep, top-pose_sweep |
 | Prefetcher against the model's footprint, 25 scenarios (roll, scale, perspective, lens mesh, border, LEAD 0 to 8, commits, skips, aborts) | 0 footprint tiles missed | 0 | unit-scan_ahead |
 | Prefetcher walk rate | 7.37 pixels per clock at LEAD 8, against a demand rate of 2.81 | at least twice the demand rate | unit-scan_ahead |
 | Dropped prefetches offered again, 7 scenarios (10 % of first acceptances dropped, minimum lead, repeated drops, drops pending at frame end, abort and pose commit) | 0 footprint tiles missed apart from tiles that the specification leaves to demand (counted per scenario), every retry equal to the checker's model of the retry buffer | 0 | unit-scan_ahead_drops |
 | Layer fetch: rows of every width class from 1 quad to a full line, 4 KB and piece crossings, errors on the last read of a piece, aborts with 16 reads on one ID, budget frames at 150 ns to 1 us | 202,970 quads exact, 0 compositor waits at the budget, at most 16 reads in flight per layer | no wait at the budget | unit-layer_fetch |
-| Coordinates against a double-precision computation with one floor | 3,653,112 coordinates, 0 mismatches | exact | unit-coord_gen |
-| Coordinate generator rate | 1.0000 quads per clock | 1 | unit-coord_gen |
+| Coordinates against a double-precision computation with one floor | 4,046,352 coordinates, 0 mismatches | exact | unit-coord_gen |
+| Coordinate generator rate, checked on a 768 x 768 frame | 1.0000 quads per clock (147,456 quads in 147,456 clocks) | 1 | unit-coord_gen |
 | Decoder rate, raw and incompressible base-plus-residual tiles | 8.00 clocks per tile | 8 or better | unit-decomp |
 | Cache rate at roll 10 degrees, scale 0.8 | 1.000 quads per clock | 1 | unit-cache_rate |
 | Cache rate at 2 texels across, 0.67 down | 0.987 warm, 0.933 cold | 1 | unit-cache_rate (known failing) |
 | AXI R beats per clock at 150 ns to 1 us, seeds 1, 2 and 3 | 0.828, 0.830, 0.826 (0.997 to 0.999 at 150 to 310 ns) | 1 | unit-axi_fill, unit-axi_fill_seed2, unit-axi_fill_seed3 |
 | Tile reads in flight, directed phase behind a full request queue at long latency | 48 at each of seeds 1, 2 and 3 | 48 | unit-axi_fill, unit-axi_fill_seed2, unit-axi_fill_seed3 |
-| A client presents a tile, header, mesh or debug ID whose read is outstanding | the request waits for the last beat, other clients are granted (65 to 90 held requests per seed) | as specified | unit-axi_fill |
+| A client presents a mesh or debug ID whose read is outstanding (tile and header IDs by the fill_busy proof) | the request waits for the last beat, other clients are granted (65 to 90 held requests per seed) | as specified | unit-axi_fill |
 | Recent-table write-back in the select clock of a prefetch and of a demand lookup of that set, same way and other way | 4 cases pass, each cover point hit; with the forward removed in a copy, 3 of the 4 fail on their outcome and the directory checker fails | as specified | unit-cache (writeback_select) |
 | Output FIFO entry whose 2-bit frame number has come round, 256 or more quads queued across four quick display restarts | the frame underflows at its first quad, the next frames stream clean | as specified | unit-out_fifo |
 | Reduced build (PA_REDUCED), 256 x 256 window at 64 of 65 clocks, PREFETCH.LEAD 8, roll 8 and -8 at scale 0.8 and 1.3 on raw tiles, roll -7 and 4 on mixed tiles, two frames | every frame bit-exact, no underflow, counters and debug reads as expected | no underflow | top-counters_reduced |
