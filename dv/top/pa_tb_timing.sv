@@ -72,8 +72,9 @@ module pa_tb_timing
     end else begin
       blank = tb_case.blank_lines();
 
-      // Outputs of this clock were reset if the reset was sampled at its start
-      in_reset = !reset_seen;
+      // Outputs of this clock are idle if the reset was sampled at its start
+      // or is low during it, because the streams are gated by the reset too
+      in_reset = !reset_seen || !rst_disp_n;
       enabled = ctrl_disp_en && rst_core_n;
 
       if (grace > 0) grace--;
