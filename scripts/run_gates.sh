@@ -188,28 +188,70 @@ step_window() {
 # ============================================================================
 # Reset test from X
 # ============================================================================
-# Icarus starts every flop and RAM bit at X. Specify blocks stay off
-# (-gno-specify, named here because -gspecify takes about twice the memory).
-# The peak is in the compiler, which holds the elaborated netlist at about
-# 9.6 kB per cell, or 21 GB for the reduced netlist of 2.26 million cells,
-# while vvp runs it in about 3.3 kB per cell. GATES_RESET_PREBUILT=1 runs the
-# tb.vvp of an earlier build step, which can be made on a larger machine.
+# Icarus starts every flop and RAM bit at X. The platform's cell models cost
+# Icarus about 10 kB per cell in the compiler and 3.4 kB in vvp (22 GB and
+# 8 GB for the 2.2 million cells of the reduced netlist), so the netlist is
+# first copied with every cell written as a UDP that scripts/gates_cells.py
+# derives from the liberty functions. A UDP costs about 1.4 kB per cell in
+# the compiler on top of about 1.1 GB for parsing the netlist, and 0.7 kB in
+# vvp. Its table is exact for X (an output is known only if every 0/1 value
+# of the unknown inputs gives the same one), and a flop clock edge that
+# involves X makes the flop X, so the copy is never more optimistic than the
+# netlist. Before it is used, every UDP is compared with the platform's
+# model of its cell in Icarus, exhaustively over 0, 1 and X for the logic
+# cells and over a random sequence for the flop. The RAM macros are those of
+# dv/gates/pa_gates_macros.sv, which write X wherever an unknown enable or
+# address could write, where plain if statements would skip the write.
+#
+# A control run with both resets withheld must end with unknown outputs,
+# which shows that the checks can fail. The test then releases both resets
+# from X and checks the outputs through register accesses and 256 idle
+# clocks (GATES_RESET_SEQUENCE=power_on, about 5 minutes). The full sequence
+# (full) goes on to stream frames and to reset each domain alone, which
+# takes vvp about 0.5 s per core clock, or hours. GATES_RESET_PREBUILT=1
+# runs the tb.vvp of an earlier build step.
 step_reset() {
   local dir=$work/reset seconds peak sum
+  local liberty=${GATES_LIBERTY:-$FLOW_HOME/platforms/asap7/lib/NLDM/*RVT_TT*.lib*}
+  local gates_macros=${GATES_RESET_MACROS:-$root/dv/gates/pa_gates_macros.sv}
+  local udp=$dir/pa_gates_udp.v copy=$dir/netlist_udp.v
+  local plusargs=()
+  case ${GATES_RESET_SEQUENCE:-power_on} in
+    power_on) plusargs=(+power_on_only) ;;
+    full) ;;
+    *) fail "unknown reset sequence ${GATES_RESET_SEQUENCE}" ;;
+  esac
   [ -s "$netlist" ] || fail "no netlist $netlist, run the synth step first"
   command -v iverilog > /dev/null || fail "missing tool iverilog"
+  [ -f "$gates_macros" ] || fail "missing RAM macro models $gates_macros"
   check_models
   mkdir -p "$dir"
   if [ "${GATES_RESET_PREBUILT:-0}" = 1 ]; then
     [ "$dir/tb.vvp" -nt "$netlist" ] || fail "no Icarus build in $dir newer than $netlist"
   else
+    # UDP copy of the netlist
+    echo "gates: writing the cells of the netlist as UDPs"
+    /usr/bin/time -o "$dir/udp.time" -f "%e %M" prlimit --as="$mem_limit" \
+      /usr/bin/python3 scripts/gates_cells.py --liberty "$liberty" --netlist "$netlist" \
+      --udp "$udp" --check "$dir/tb_gates_cells.v" --netlist-out "$copy" > "$dir/udp.log" 2>&1 ||
+      { cat "$dir/udp.log"; fail "UDP copy of the netlist, see $dir/udp.log"; }
+    cat "$dir/udp.log"
+
+    # UDPs against the platform's models
+    iverilog -g2012 -gno-specify -o "$dir/cells.vvp" -s tb_gates_cells "$dir/tb_gates_cells.v" \
+      "$udp" "${cell_models[@]}" > "$dir/cells.log" 2>&1 &&
+      vvp -n "$dir/cells.vvp" >> "$dir/cells.log" 2>&1 ||
+      { grep -v "sorry: ifnone" "$dir/cells.log" | head -20; fail "cell check, see $dir/cells.log"; }
+    grep -E "^cell check|^ERROR" "$dir/cells.log" | head -20
+    grep -q "^CELLS PASS" "$dir/cells.log" || fail "UDPs differ from the cell models, see $dir/cells.log"
+
     echo "gates: reset test of the netlist in Icarus"
     run_capped "$dir/build.peak" /usr/bin/time -o "$dir/build.time" -f "%e %M" \
-      iverilog -g2012 -gno-specify -o "$dir/tb.vvp" -s tb_gates_reset \
-      dv/gates/pa_gates_axi.sv dv/gates/tb_gates_reset.sv \
-      "$netlist" "${cell_models[@]}" "$macro_models" > "$dir/build.log" 2>&1 ||
+      iverilog -g2012 -o "$dir/tb.vvp" -s tb_gates_reset \
+      dv/gates/pa_gates_axi.sv dv/gates/tb_gates_reset.sv "$udp" "$copy" "$gates_macros" \
+      > "$dir/build.log" 2>&1 ||
       {
-        grep -v "sorry: ifnone" "$dir/build.log" | head -20
+        head -20 "$dir/build.log"
         fail "Icarus build with a session peak of $(($(cat "$dir/build.peak") / 1024)) MB" \
           "under a limit of $((mem_limit >> 20)) MB, see $dir/build.log"
       }
@@ -219,9 +261,22 @@ step_reset() {
       "session peak $((sum / 1024)) MB"
   fi
 
+  # Control run
   local start=$SECONDS status=0
-  run_capped "$dir/sim.peak" timeout "$reset_timeout" vvp -n "$dir/tb.vvp" > "$dir/sim.log" 2>&1 ||
-    status=$?
+  run_capped "$dir/control.peak" timeout "$reset_timeout" \
+    stdbuf -oL vvp -n "$dir/tb.vvp" +withhold_reset > "$dir/control.log" 2>&1 || status=$?
+  grep -E "^RESET" "$dir/control.log" | head -20
+  echo "gates: control run ran $((SECONDS - start)) s with a session peak of" \
+    "$(($(cat "$dir/control.peak") / 1024)) MB"
+  [ "$status" -ne 124 ] || fail "control run timed out after $reset_timeout s"
+  grep -q "^RESET OUTPUT .* FAIL" "$dir/control.log" && grep -q "^RESET FAIL" "$dir/control.log" ||
+    fail "no unknown output with the resets withheld, see $dir/control.log"
+
+  # Reset test
+  start=$SECONDS
+  status=0
+  run_capped "$dir/sim.peak" timeout "$reset_timeout" stdbuf -oL vvp -n "$dir/tb.vvp" \
+    "${plusargs[@]}" > "$dir/sim.log" 2>&1 || status=$?
   grep -E "^reset test|^ERROR|^RESET" "$dir/sim.log" | head -60
   echo "gates: reset test ran $((SECONDS - start)) s with a session peak of" \
     "$(($(cat "$dir/sim.peak") / 1024)) MB"

@@ -12,6 +12,9 @@ module tb_gates_reset;
   localparam int DISP_EN_CLOCKS = 4;
   localparam int WATCHDOG_CORE_CLOCKS = 40_000;
   localparam int ERROR_LIMIT = 40;
+  localparam int CONTROL_CLOCKS = 64;
+  localparam int PROGRESS_CLOCKS = 500;
+  localparam int POWER_ON_CLOCKS = 256;
 
   // Small legal timing with lines long enough for the first quads to arrive
   // between the slice latch and the first active line
@@ -271,6 +274,16 @@ module tb_gates_reset;
   int valid_clocks[2];
   int sof_clocks[2];
 
+  // Listed control outputs, counted one by one for the summary
+  localparam int OUTPUTS = 16;
+  string output_names[OUTPUTS] = '{
+      "pready", "pslverr", "irq_eye0", "irq_eye1", "m0_arvalid", "m0_rready", "m1_arvalid",
+      "m1_rready", "pix0_valid", "pix0_sof", "pix0_sol", "pix0_eol", "pix1_valid", "pix1_sof",
+      "pix1_sol", "pix1_eol"
+  };
+  int samples[OUTPUTS];
+  int unknown_samples[OUTPUTS];
+
   task automatic fail(input string text);
     errors++;
     if (errors <= ERROR_LIMIT) $display("ERROR %0t ps: %s", $time, text);
@@ -279,6 +292,12 @@ module tb_gates_reset;
   task automatic known(input string name, input logic [255:0] value);
     checks++;
     if (^value === 1'bx) fail($sformatf("%s is unknown (%b)", name, value[7:0]));
+  endtask
+
+  task automatic known_output(input int index, input logic value);
+    samples[index]++;
+    if (value !== 1'b0 && value !== 1'b1) unknown_samples[index]++;
+    known(output_names[index], value);
   endtask
 
   task automatic low(input string name, input logic value, input string when);
@@ -291,14 +310,14 @@ module tb_gates_reset;
   // so the in-reset values are checked at the end of the hold only.
   always @(negedge clk_core) begin
     if (checking) begin
-      known("pready", pready);
-      known("pslverr", pslverr);
-      known("irq_eye0", irq_eye0);
-      known("irq_eye1", irq_eye1);
-      known("m0_arvalid", m0_arvalid);
-      known("m0_rready", m0_rready);
-      known("m1_arvalid", m1_arvalid);
-      known("m1_rready", m1_rready);
+      known_output(0, pready);
+      known_output(1, pslverr);
+      known_output(2, irq_eye0);
+      known_output(3, irq_eye1);
+      known_output(4, m0_arvalid);
+      known_output(5, m0_rready);
+      known_output(6, m1_arvalid);
+      known_output(7, m1_rready);
       if (m0_arvalid === 1'b1) known("m0 AR fields", {m0_araddr, m0_arid, m0_arlen});
       if (m1_arvalid === 1'b1) known("m1 AR fields", {m1_araddr, m1_arid, m1_arlen});
     end
@@ -316,14 +335,14 @@ module tb_gates_reset;
 
   always @(negedge clk_disp) begin
     if (checking) begin
-      known("pix0_valid", pix0_valid);
-      known("pix0_sof", pix0_sof);
-      known("pix0_sol", pix0_sol);
-      known("pix0_eol", pix0_eol);
-      known("pix1_valid", pix1_valid);
-      known("pix1_sof", pix1_sof);
-      known("pix1_sol", pix1_sol);
-      known("pix1_eol", pix1_eol);
+      known_output(8, pix0_valid);
+      known_output(9, pix0_sof);
+      known_output(10, pix0_sol);
+      known_output(11, pix0_eol);
+      known_output(12, pix1_valid);
+      known_output(13, pix1_sof);
+      known_output(14, pix1_sol);
+      known_output(15, pix1_eol);
       if (pix0_valid === 1'b1) known("pix0_data", pix0_data);
       if (pix1_valid === 1'b1) known("pix1_data", pix1_data);
       valid_clocks[0] += int'(pix0_valid === 1'b1);
@@ -343,6 +362,22 @@ module tb_gates_reset;
       low("pix1_valid", pix1_valid, "after DISP_EN cleared by a core reset");
     end
   end
+
+  task automatic report_outputs();
+    for (int index = 0; index < OUTPUTS; index++) begin
+      $display("RESET OUTPUT %-10s %s, %0d of %0d samples unknown", output_names[index],
+               unknown_samples[index] == 0 && samples[index] > 0 ? "PASS" : "FAIL",
+               unknown_samples[index], samples[index]);
+    end
+  endtask
+
+  task automatic finish_test();
+    report_outputs();
+    $display("reset test: %0d checks, %0d errors", checks, errors);
+    if (errors == 0) $display("RESET PASS");
+    else $display("RESET FAIL %0d errors", errors);
+    $finish;
+  endtask
 
   // ==========================================================================
   // APB
@@ -453,6 +488,19 @@ module tb_gates_reset;
   // ==========================================================================
 
   initial begin
+    // Control run with both resets withheld: the same checks must then see
+    // unknown outputs, which shows that they can fail
+    if ($test$plusargs("withhold_reset")) begin
+      rst_core_n = 1'b1;
+      rst_disp_n = 1'b1;
+      $display("reset test: control run with both resets withheld");
+      repeat (2 * RESET_CLOCKS) @(negedge clk_core);
+      power_on = 1'b0;
+      checking = 1'b1;
+      repeat (CONTROL_CLOCKS) @(negedge clk_core);
+      finish_test();
+    end
+
     $display("reset test: both resets from X, %0d clocks of both domains", RESET_CLOCKS);
 
     // Power-on: both resets held, then the display reset released and an
@@ -469,6 +517,10 @@ module tb_gates_reset;
     repeat (32) @(negedge clk_core);
     if (m0_arvalid !== 1'b0 || m1_arvalid !== 1'b0)
       fail("AXI read requested with the eyes disabled");
+    if ($test$plusargs("power_on_only")) begin
+      repeat (POWER_ON_CLOCKS) @(negedge clk_core);
+      finish_test();
+    end
 
     // Both eyes streaming from the responder
     program_block();
@@ -506,21 +558,22 @@ module tb_gates_reset;
     wait_frames(1);
 
     if (overflows[0] + overflows[1] > 0) fail("responder queue overflowed");
-    $display("reset test: %0d checks, %0d and %0d reads, %0d and %0d beats,", checks, requests[0],
-             requests[1], beats[0], beats[1]);
+    $display("reset test: %0d and %0d reads, %0d and %0d beats,", requests[0], requests[1],
+             beats[0], beats[1]);
     $display("reset test: %0d and %0d valid clocks, %0d and %0d frame starts", valid_clocks[0],
              valid_clocks[1], sof_clocks[0], sof_clocks[1]);
-    if (errors == 0) $display("RESET PASS");
-    else $display("RESET FAIL %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
-  // Cycle watchdog
+  // Progress and cycle watchdog
+  int watchdog_clocks = WATCHDOG_CORE_CLOCKS;
+  initial void'($value$plusargs("watchdog=%d", watchdog_clocks));
+
   always @(posedge clk_core) begin
-    if (core_clock >= WATCHDOG_CORE_CLOCKS) begin
-      $display("ERROR watchdog: sequence not finished after %0d core clocks", core_clock);
-      $display("RESET FAIL watchdog");
-      $finish;
+    if (core_clock % PROGRESS_CLOCKS == 0) $display("reset test: core clock %0d", core_clock);
+    if (core_clock >= watchdog_clocks) begin
+      fail($sformatf("watchdog: sequence not finished after %0d core clocks", core_clock));
+      finish_test();
     end
   end
 
