@@ -77,13 +77,26 @@ def port_names(body):
             if item.strip()]
 
 
-def widen_wrapper(path):
-    """Make a library wrapper call seq_update on every input change."""
+def clock_wrapper(path):
+    """Make a library wrapper call seq_update on every edge of its clock inputs."""
     text = path.read_text()
-    inputs = re.findall(r"\binput logic (?:\[[^]]*\]\s*)?(\w+)", text[:text.index(");")])
+    declaration = re.search(r"import \"DPI-C\" function longint \w+_protectlib_seq_update\(([^;]*)\);", text)
+    if not declaration:
+        # A library without a clock has only combo_update
+        return
+    # An edge of a vector is that of its bit 0, so every bit is named
+    bits = []
+    for high, low, name in re.findall(r"\binput logic (?:\[(\d+):(\d+)\]\s*)?(\w+)", declaration.group(1)):
+        if high:
+            bits += ["%s[%d]" % (name, bit) for bit in range(int(low), int(high) + 1)]
+        else:
+            bits.append(name)
     match = re.search(r"always @\(([^)]*)\) begin\n\s*\w+_protectlib_combo_ignore", text)
-    if match:
-        path.write_text(text[:match.start(1)] + " or ".join(inputs) + text[match.end(1):])
+    if not bits or not match:
+        sys.exit("gates_hier: no clock process in %s" % path)
+    # One bit a line, because Verilator limits the tokens on a line
+    events = " or\n        ".join("posedge %s or negedge %s" % (bit, bit) for bit in bits)
+    path.write_text(text[:match.start(1)] + events + text[match.end(1):])
 
 
 def write_if_changed(path, text):
@@ -94,7 +107,7 @@ def write_if_changed(path, text):
 
 def main():
     if len(sys.argv) == 3 and sys.argv[1] == "--wrapper":
-        widen_wrapper(Path(sys.argv[2]))
+        clock_wrapper(Path(sys.argv[2]))
         return
     parser = argparse.ArgumentParser()
     parser.add_argument("netlist")
@@ -198,11 +211,17 @@ def main():
     # Verilation and compile are separate commands, because verilator --build
     # holds the whole unit in memory while gcc runs.
     #
-    # A wrapper calls seq_update only when a clock of its library changes.
-    # Verilator 5.052 at times skips that call when a delayed process of the
-    # testbench wakes in the same time step as the clock edge, and the library
-    # then misses its next edge. Every wrapper is therefore made to call
-    # seq_update on any input change, which sends the clock level again.
+    # Verilator writes the seq_update call of a wrapper in a process that
+    # waits on the clock level, and 5.052 at times skips that call when a
+    # delayed process of the testbench wakes in the same time step as the
+    # clock edge. Adding the data inputs to that wait is no cure, because the
+    # scheduler then orders the process as combinational logic behind the
+    # flops of the parent, and the library captures the data of the next
+    # cycle. Every wrapper is therefore rewritten to wait on both edges of
+    # each input of seq_update. Both are needed, because the library finds
+    # its own edges from the levels it is given. Verilator also counts some
+    # data ports of a parent library as clocks (the eye and fill path pass
+    # many on to their units unchanged), and those are listed bit by bit.
     def archive(block):
         return "%s/V%s/lib%s.a" % (libraries, block, block)
 

@@ -158,11 +158,14 @@ step_window() {
     "session peak $((sum / 1024)) MB"
 
   # Top-level model
+  # The cell models set a time scale of 1ns/10ps that holds for every file
+  # after them, so they come last. The testbench would otherwise count its
+  # delays in ns and report every time 1,000 times too large.
   {
-    cat "$hier/top.f"
-    printf '%s\n' "${cell_models[@]}"
-    echo "$macro_models"
     grep -v '^-f ' dv/top/top.f
+    cat "$hier/top.f"
+    echo "$macro_models"
+    printf '%s\n' "${cell_models[@]}"
   } > "$list"
   local case_env=(PA_TOP_FILELIST="$list" PA_TOP_BUILD="$build" PA_TOP_DEFINES="$defines"
     PA_COVERAGE=0 PA_TOP_BUILD_JOBS="$jobs" PA_TOP_TIMEOUT="$window_timeout")
