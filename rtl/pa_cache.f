@@ -21,6 +21,7 @@ rtl/pa_tile_dir_read.sv
 rtl/pa_tile_dir_write.sv
 rtl/pa_tile_dir_half.sv
 rtl/pa_tile_dir_fill.sv
+rtl/pa_tile_dir_ctl.sv
 rtl/pa_tile_dir.sv
 rtl/pa_sample_queue.sv
 rtl/pa_tile_store.sv

@@ -38,7 +38,7 @@ PNR_SMALL_DEFAULT="pa_nsplit_flat pa_coord_out_flat pa_fill_ring_flat pa_mesh_sp
   pa_tile_dir_way_flat pa_tile_dir_read_flat pa_recip_flat pa_bilinear_flat pa_sample_issue_flat
   pa_axi_rd_flat pa_scan_walk_flat pa_tile_match_flat pa_out_fifo_flat pa_coord_ctl_flat
   pa_tile_dir_write_flat pa_mesh_blend_flat pa_scan_box_tile_flat pa_dbg_route_flat
-  pa_sample_taps_flat pa_tile_dir_fill_flat pa_coord_sum_flat pa_mesh_lane_step_flat
+  pa_sample_taps_flat pa_tile_dir_ctl_flat pa_tile_dir_fill_flat pa_coord_sum_flat pa_mesh_lane_step_flat
   pa_tile_dir_queue_flat pa_decomp_ctrl_flat pa_cache_dbg_flat pa_mesh_walk_seq_flat
   pa_frame_ctrl_flat pa_tile_dir_set_flat"
 

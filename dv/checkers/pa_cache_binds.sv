@@ -136,7 +136,7 @@ bind pa_cache pa_cache_chk u_pa_cache_chk (
     .state1     (u_dir.g_half[1].u_half.u_slots.st_state),
     .pref0      (u_dir.g_half[0].u_half.u_slots.st_pref),
     .pref1      (u_dir.g_half[1].u_half.u_slots.st_pref),
-    .pref_count (u_dir.pref_count),
+    .pref_count (u_dir.u_ctl.pref_count),
     .next_ticket(u_dir.next_ticket),
     .completed  (u_sampler.completed),
     .fill_valid (fill_req.valid),

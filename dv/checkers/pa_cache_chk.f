@@ -4,7 +4,9 @@ dv/checkers/pa_sample_queue_chk.sv
 dv/checkers/pa_sampler_chk.sv
 dv/checkers/pa_tile_store_chk.sv
 dv/checkers/pa_cache_chk.sv
+dv/checkers/pa_tile_dir_ctl_chk.sv
 dv/checkers/pa_cache_binds.sv
+dv/checkers/pa_tile_dir_ctl_binds.sv
 dv/checkers/pa_cover_cache.sv
 dv/checkers/pa_cover_dir_half.sv
 dv/checkers/pa_cover_cache_binds.sv

@@ -34,6 +34,6 @@ bind pa_eye pa_scan_ahead_chk u_pa_scan_ahead_chk (
     .hdr_ready  (pref.hdr_ready),
     .hdr_tx     (pref.hdr_tx),
     .hdr_ty     (pref.hdr_ty),
-    .pf_count   (u_cache.u_dir.pref_count),
-    .demand_seen(u_cache.u_dir.demand_seen)
+    .pf_count   (u_cache.u_dir.u_ctl.pref_count),
+    .demand_seen(u_cache.u_dir.u_ctl.demand_seen)
 );

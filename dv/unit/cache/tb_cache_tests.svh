@@ -555,7 +555,7 @@ longint ev_dbg_direct;
 
 always @(posedge clk) begin
   if (rst_n) begin
-    ev_dbg_discard += longint'(u_dut.u_dir.dbg_queued && u_dut.u_dir.discard);
+    ev_dbg_discard += longint'(u_dut.u_dir.dbg_queued && u_dut.u_dir.u_ctl.discard);
     ev_dbg_direct += longint'(u_dut.u_dir.g_half[0].u_half.dbg_direct
                               || u_dut.u_dir.g_half[1].u_half.dbg_direct);
   end
