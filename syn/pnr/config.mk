@@ -37,11 +37,12 @@ ifeq ($(PA_PNR_UNIT),pa_shared_flat)
   PA_PNR_UTILIZATION ?= 20
 endif
 
-# The AXI engine, the two debug units, the directory's control and its write
-# stage have 850 to 1,950 port bits on less than 500 um2 of cells. Their dies
-# are sized so that the pins fill about six of every ten edge slots, as for
-# the shared units at 20 %.
-ifneq ($(filter $(PA_PNR_UNIT),pa_axi_rd_flat pa_cache_dbg_flat pa_tile_dir_ctl_flat),)
+# The AXI engine, the two debug units, the directory's control and write
+# stage and the scan-ahead walk have 850 to 2,010 port bits on less than
+# 500 um2 of cells. Their dies are sized so that the pins fill about six of
+# every ten edge slots, as for the shared units at 20 %.
+ifneq ($(filter $(PA_PNR_UNIT),pa_axi_rd_flat pa_cache_dbg_flat pa_tile_dir_ctl_flat \
+  pa_scan_walk_flat),)
   PA_PNR_UTILIZATION ?= 8
 endif
 ifneq ($(filter $(PA_PNR_UNIT),pa_dbg_route_flat pa_tile_dir_write_flat),)
