@@ -598,8 +598,10 @@ top-resetl_disp          display reset alone at line 150 of frame 1     as top-r
 4.2 Reduced build
 -----------------
 
-Two cases run on the model built with PA_REDUCED, as listed in the
-following table.
+Three cases run on models built with PA_REDUCED, one of them with every RAM
+wrapper above 4,096 bits built from its SRAM macros (the SYNTHESIS define and
+the macro models of the RAM mapping bench), as listed in the following
+table.
 
 ======================== ============================================== ============================================
 Test                     Condition                                      Outcome checked
@@ -610,6 +612,8 @@ top-counters_reduced     256 x 256 window at 64 of 65 clocks,           exact, c
                          tiles, two frames
 top-layer_mesh_reduced   two layers and a lens mesh of 4-line cells,    exact_or_underflow, counters and debug reads
                          outside the reduced envelope
+top-counters_macro       as top-counters_reduced, RAM wrappers built    as top-counters_reduced
+                         from macros
 ======================== ============================================== ============================================
 
 4.3 Unit tests
@@ -712,6 +716,8 @@ Test                     Condition                                      Outcome 
 top-model                build of the top-level model                   the build, on which the other top-level
                                                                         cases wait
 top-model_reduced        build of the top-level model with PA_REDUCED   the build, on which the reduced cases wait
+top-model_macro          build of the top-level model with PA_REDUCED   the build, on which
+                         and the RAM macros                             top-counters_macro waits
 model-selftest           reference model self-tests: codec,             each self-test, 99.9 % of values within 1
                          coordinates, filter, layers, dither, compare   LSB of SciPy
                          tool with injected faults, SciPy
