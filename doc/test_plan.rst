@@ -593,6 +593,14 @@ top-resetl_core          core reset alone at line 150 of frame 1 while  as top-r
                          layers and prefetch are active
 top-resetl_disp          display reset alone at line 150 of frame 1     as top-reset_disp, accuracy on eye 0
                          while layers and prefetch are active
+top-random_N             nine cases written by dv/top/gen_random_case.py exact, or exact_or_underflow where the
+                         --seed N (N = 3, 5, 8, 9, 13, 15, 16, 21 and   generator drew a value that the
+                         25): window sizes, sources, encodings, poses,  specification leaves open, underflow in a
+                         lens meshes, layers, shadow writes, AXI        frame with an eye toggle, aborted at a
+                         latency and reordering, errors, toggles and    restart
+                         restarts drawn inside the envelope of the
+                         interface specification (sections 4, 6, 10,
+                         11, 12 and 16)
 ======================== ============================================== ============================================
 
 4.2 Reduced build
