@@ -54,49 +54,51 @@ K-6   Set occupancy above the ways                 make occupancy fails: up to 1
                                                    amplification at 1.004 to 1.079 (make
                                                    release), but a crowded set still costs
                                                    refetches
-K-7   Layout of most units and the gate-level test make synth of the full-size split RTL
-                                                   passed with no negative slack (one eye and
+K-7   Layout of most units and the gate-level      make synth of the full-size split RTL
+      window case                                  passed with no negative slack (one eye and
                                                    the shared units apart, the whole top not
-                                                   synthesized). make pnr has laid out 16 of
-                                                   the 60 unit and sub-unit wrappers with the
-                                                   current constraints, every one clean. The
-                                                   others have not run, because each takes
-                                                   from minutes to three hours on this machine
-                                                   and the runs so far did not reach them.
-                                                   Runs with memory shares below the defaults
-                                                   ran out of memory in detailed route:
-                                                   pa_counters_flat at 3 GB (clean with the
-                                                   earlier constraints), pa_fill_ring_flat at
-                                                   3.2 GB, pa_tile_window_flat and
-                                                   pa_layer_fetch_flat at 6 GB, and
-                                                   pa_shared_flat twice under a 9 GB cap with
-                                                   the earlier constraints.
-                                                   pa_tile_dir_write_flat stopped at pin
-                                                   placement on a die too small for its 1,375
-                                                   port bits, and its larger die has not run.
-                                                   make gates synthesized the reduced top
-                                                   (2,223,706 cells) and built its window
-                                                   model as one Verilator library per unit
-                                                   module in 75 minutes. After 55 minutes the
-                                                   window case on the netlist had written a
-                                                   third of the first frame of each eye,
-                                                   against 19.5 s for the whole case on the
-                                                   RTL model, and that third was one repeating
-                                                   pixel pattern where the RTL model writes
-                                                   the image. The run was stopped, so the case
-                                                   has no verdict, and the cause (the netlist,
-                                                   the hand-made libraries or their clocking)
-                                                   has not been found. The reset test from X
-                                                   has not run on the netlist, because the
-                                                   Icarus compiler needs about 9.8 KiB per
-                                                   cell (measured on unit netlists of 1,542 to
-                                                   68,931 cells), about 22 GB for the whole,
-                                                   and the reset sequence would take an
-                                                   estimated 12 to 17 hours to simulate. It
-                                                   ran only on a netlist of the shared units
-                                                   (19,999 checks in Icarus, no unknown
-                                                   output, and 13,958 failures with the resets
-                                                   withheld)
+                                                   synthesized). make pnr has laid out 20 of
+                                                   the 61 unit wrappers with the current
+                                                   constraints, every one clean, and 41 have
+                                                   no layout. Most of them were never reached,
+                                                   because each layout takes 20 minutes to
+                                                   three hours on this machine beside other
+                                                   work. Two attempts at pa_tile_window_flat
+                                                   ran out of memory in detailed route (under
+                                                   a 6 GB share, and at 4.7 GB resident when
+                                                   the machine ran out), pa_fill_ring_flat ran
+                                                   out at 3.2 GB, pa_layer_fetch_flat at 6 GB,
+                                                   and pa_shared_flat twice under a 9 GB cap
+                                                   with the earlier constraints.
+                                                   pa_tile_dir_write_flat and
+                                                   pa_scan_walk_flat stopped at pin placement
+                                                   on dies too small for their ports, and
+                                                   their larger dies have not run. make gates:
+                                                   the reset test from X passes on the whole
+                                                   reduced netlist (Icarus with cell UDPs
+                                                   derived from liberty, 554 s, 4.3 GB). A
+                                                   longer sequence that enables the block
+                                                   turns m0_arvalid and m1_arvalid unknown
+                                                   about 14 core clocks after CTRL is written,
+                                                   starting at the scan-ahead generator's tile
+                                                   request and mesh read column, and whether
+                                                   that is X pessimism of the netlist or
+                                                   unreset state reaching control is not
+                                                   known. The window case on the netlist (one
+                                                   Verilator library per unit module) agrees
+                                                   with the RTL model at every port for the
+                                                   first 461 core clocks, then each eye issues
+                                                   its second header read 8 clocks early
+                                                   (clock 462 against 470), and both eyes
+                                                   underflow at the start of frame 0 and
+                                                   stream the fallback color. The cause lies
+                                                   inside the eye and has not been found. It
+                                                   does not depend on initial values or on the
+                                                   library wrappers, and the RTL with its RAMs
+                                                   built from macros (top-counters_macro)
+                                                   behaves as the RTL model. The netlist model
+                                                   runs about 2 core clocks per second, so the
+                                                   whole case would take about 7 hours
 K-8   Retry buffer overflows at full size          release_accuracy (final tree): eye 0
                                                    retried 5,267 dropped prefetches and
                                                    discarded 4,539 reports from a full buffer,
@@ -228,30 +230,36 @@ K-21  Reduced envelope narrower than full size     At LEAD 8 the reduced window 
                                                    degrees. top-counters_reduced (roll 8 and
                                                    -8 at scale 0.8 and 1.3 on raw tiles, and
                                                    roll -7 and 4 on mixed tiles) passes
-K-22  Split units checked by co-simulation, and    Every unit past 40,000 cells is built from
-      directory logic outside its laid-out parts   sub-units with layout wrappers of their
-                                                   own, and the parents hold only wiring,
-                                                   apart from pa_tile_dir, whose ticket
-                                                   counter, prefetch cap, debug port and event
-                                                   counts lie outside the directory parts that
-                                                   make pnr lays out. The split was checked
-                                                   against the RTL before it (tree ff615ec) by
-                                                   co-simulating the layout wrapper of each
-                                                   split unit, old and new side by side with
-                                                   every output compared in every clock (data
-                                                   from unreset storage while its valid is
-                                                   asserted), over 8 to 131 million clocks per
-                                                   unit with random resets, with no mismatch,
-                                                   and a planted fault in a copy of each unit
-                                                   was caught. Formal equivalence closed only
-                                                   for the homography evaluator and for the
-                                                   decoder's row extract, which explains the
-                                                   decoder's fall from 83,869 to 68,965 cells.
-                                                   yosys left most points of the other units
-                                                   open within 30 to 40 minutes, because their
-                                                   registers moved into sub-modules under
-                                                   other names. The harness of that
-                                                   co-simulation is not part of the repository
+K-22  Split units checked by co-simulation         Every unit past 40,000 cells is built from
+                                                   sub-units with layout wrappers of their
+                                                   own, and the parents hold only wiring and
+                                                   at most 17 gates each. The split was
+                                                   checked against the RTL before it (tree
+                                                   ff615ec) by co-simulating the layout
+                                                   wrapper of each split unit, old and new
+                                                   side by side with every output compared in
+                                                   every clock (data from unreset storage
+                                                   while its valid is asserted), over 8 to 131
+                                                   million clocks per unit with random resets,
+                                                   with no mismatch, and a planted fault in a
+                                                   copy of each unit was caught. The move of
+                                                   the directory's own logic into
+                                                   pa_tile_dir_ctl was co-simulated the same
+                                                   way over 9 million clocks at full size and
+                                                   reduced, with no mismatch. Of two planted
+                                                   faults that harness caught one and missed a
+                                                   change of the prefetch cap comparison,
+                                                   because its traffic never holds the
+                                                   prefetch count at the cap. Formal
+                                                   equivalence closed only for the homography
+                                                   evaluator and for the decoder's row
+                                                   extract, which explains the decoder's fall
+                                                   from 83,869 to 68,965 cells. yosys left
+                                                   most points of the other units open within
+                                                   30 to 40 minutes, because their registers
+                                                   moved into sub-modules under other names.
+                                                   The harnesses of these co-simulations are
+                                                   not part of the repository
 K-23  Counter latency not specified                The interface specification (section 4.2.4)
                                                    gives no latency from an event to the count
                                                    that a read returns, so the top-level
@@ -269,4 +277,29 @@ K-24  Pose overrun reached in a unit bench only    With display timing that foll
                                                    position of its own, so the overrun path is
                                                    checked there, but its wiring inside the
                                                    eye is not
+K-25  Valid after DISP_EN falls excused at the top The top-level timing reference stops when
+      level                                        it sees DISP_EN fall or a core reset, and
+                                                   the panel model then excuses any valid for
+                                                   8 display clocks, so a stray valid quad in
+                                                   that window is not caught by the top-level
+                                                   cases. A core reset that changed the
+                                                   display geometry under a running timing
+                                                   gave such a quad (a 17th valid clock in a
+                                                   line of 16 quads), which is fixed. That
+                                                   fault is caught by the geometry checker
+                                                   bound into the display timing
+                                                   (pa_disp_cfg_chk), not by a top-level case
+K-26  Crossings and repeated code outside shared   The output FIFO's count of substituted
+      wrappers                                     quads crosses as a gray code through one
+                                                   bit synchronizer per bit, and
+                                                   FALLBACK_COLOR is captured on a
+                                                   synchronized pulse, both inside pa_out_fifo
+                                                   rather than behind a crossing wrapper of
+                                                   their own. Both are correct by reasoning,
+                                                   and the count carries a checker of one gray
+                                                   step per display clock. The gray pointer
+                                                   logic is written three times (twice in
+                                                   pa_async_fifo, once in pa_out_fifo), and
+                                                   the macro table is written twice (pa_ram_sp
+                                                   and pa_ram_dc)
 ===== ============================================ ===========================================

@@ -213,13 +213,15 @@ Units below 40,000 cells are laid out whole. The larger ones are laid out as
 their sub-units, with one instance of each replicated lane, and the parts of
 the directory and the tile store at the reduced build. The units are listed
 in the following table, largest first, with the cell count after layout or,
-where no layout has run, from the flow's synthesis step. The 16 units laid
-out with the current constraints all passed, with every net routed, no DRC
-violation and no negative slack. They ran on tree c28b51d, apart from
-pa_mesh_split and pa_nsplit (tree ff615ec) and pa_hdr_cache (an earlier tree),
-whose RTL and constraints are the same as now. The other units wait for their
-own runs, which took 5 to 60 minutes each below 10,000 cells on the shared
-machine and take one to three hours past 20,000 cells (known issues K-7).
+where no layout has run, from the flow's synthesis step.
+
+20 of the 61 units have been laid out with the current constraints,
+and every one of them passed, with every net routed, no DRC violation and no
+negative slack. The other units have no layout (known issues K-7). Each
+layout took 20 to 95 minutes below 10,000 cells on this 8-core machine while
+other work ran, and the larger units take one to three hours. Each ran on a
+tree whose RTL and constraints for that unit are the current ones, apart
+from the one row that says otherwise.
 
 | Unit | Size | Cells | Result |
 |---|---|---|---|
@@ -229,9 +231,9 @@ machine and take one to three hours past 20,000 cells (known issues K-7).
 | pa_persp_div_flat | one divider lane of the coordinate generator | 24,182 | Not run |
 | pa_tile_store_flat | whole, reduced build | 23,299 | Not run |
 | pa_tile_gather_flat | gather stage of the lookup | 20,086 | Not run |
-| pa_layer_fetch_flat | whole | 19,490 | Not run with the default memory share. An attempt with a share of 6 GB ran out of memory in detailed route |
+| pa_layer_fetch_flat | whole | 19,490 | An attempt with a share of 6 GB ran out of memory in detailed route. A second run was stopped in global route to free the machine, so it has no result |
 | pa_tile_sched_flat | scheduler of the lookup | 18,714 | Not run |
-| pa_tile_window_flat | window stage of the lookup | 18,494 | Not run with the default memory share. An attempt with a share of 6 GB ran out of memory in detailed route |
+| pa_tile_window_flat | window stage of the lookup | 18,494 | Two attempts ran out of memory in detailed route, one under a 6 GB share and one at 4.7 GB resident when the machine ran out of memory with a 9 GB cap |
 | pa_decomp_bufs_flat | tile buffers of the decoder | 18,389 | Not run |
 | pa_scan_box_hom_flat | homography of the probe box | 17,416 | Not run |
 | pa_tile_rtt_flat | recent table of the lookup | 16,137 | Not run |
@@ -245,16 +247,16 @@ machine and take one to three hours past 20,000 cells (known issues K-7).
 | pa_sample_window_flat | one channel window of the sampler | 11,270 | Not run |
 | pa_compositor_pixel_flat | one blend lane of the compositor | 11,030 | Not run |
 | pa_sample_merge_flat | merge stage of the sampler | 10,532 | Not run |
-| pa_scan_half_flat | one half of the request filter | 10,167 | Not run |
+| pa_scan_half_flat | one half of the request filter | 10,167 | Stopped after four iterations of detailed route (292 violations left) to free the machine, so it has no result |
 | pa_nsplit_flat | one split by N | 7,302 | 954.0 um2, 7,361 nets routed and 0 unrouted, 0 DRC violations; setup +730.3 / +1,519.0 ps, hold +64.3 / +31.8 ps (WC / BC) |
 | pa_coord_out_flat | output stage of the coordinate generator | 9,147 | Not run |
-| pa_fill_ring_flat | whole | 8,752 | Not run with the default memory share. An attempt with a share of 3.2 GB ran out of memory in detailed route |
+| pa_fill_ring_flat | whole | 8,752 | An attempt with a share of 3.2 GB ran out of memory in detailed route. A second run was stopped in detailed route to free the machine, so it has no result |
 | pa_mesh_split_flat | one split of the mesh walk | 6,313 | 824.8 um2, 6,374 nets routed and 0 unrouted, 0 DRC violations; setup +711.3 / +1,513.5 ps, hold +61.4 / +29.5 ps (WC / BC) |
 | pa_decomp_tile_flat | tile stage of the decoder | 7,648 | Not run |
 | pa_mesh_records_flat | records of the mesh walk | 7,227 | Not run |
 | pa_hom_w_flat | denominator of the homography | 6,784 | Not run |
 | pa_decomp_pixel_flat | one pixel unpack of the decoder | 6,294 | Not run |
-| pa_counters_flat | whole | 8,032 | With the earlier constraints: 1,140.1 um2, 8,110 nets routed and 0 unrouted, 0 DRC violations; setup +1,428.9 / +1,820.9 ps, hold +30.7 / +32.5 ps (WC / BC). A run with the current constraints and a 3 GB share ran out of memory in detailed route |
+| pa_counters_flat | whole | 7,562 | 1,105.8 um2, 7,640 nets routed and 0 unrouted, 0 DRC violations; setup +1,444.9 / +1,824.6 ps, hold +98.2 / +50.2 ps (WC / BC) |
 | pa_tile_record_flat | record stage of the lookup | 6,005 | Not run |
 | pa_scan_filter_flat | filter of the request filter | 5,154 | 642.2 um2, 5,377 nets routed and 0 unrouted, 0 DRC violations; setup +750.2 / +1,020.5 ps, hold +78.5 / +46.0 ps (WC / BC) |
 | pa_coord_delay_flat | delay line of the coordinate generator | 4,845 | Not run |
@@ -263,17 +265,18 @@ machine and take one to three hours past 20,000 cells (known issues K-7).
 | pa_tile_dir_read_flat | read stage of the directory, reduced build | 4,588 | Not run |
 | pa_recip_flat | one reciprocal | 4,522 | Not run |
 | pa_bilinear_flat | one bilinear filter of the sampler | 4,212 | Not run |
-| pa_sample_issue_flat | issue stage of the sampler | 4,185 | Not run |
+| pa_sample_issue_flat | issue stage of the sampler | 4,185 | Stopped in detailed route to free the machine, so it has no result |
 | pa_axi_rd_flat | whole | 3,959 | Not run |
-| pa_scan_walk_flat | walk of the scan-ahead generator | 3,930 | Not run |
+| pa_scan_walk_flat | walk of the scan-ahead generator | 3,930 | Stopped at pin placement, because its 2,008 port bits did not fit the edge of a 40 % die. The larger die that it now has has not run |
 | pa_tile_match_flat | one match lane of the lookup | 3,868 | Not run |
-| pa_out_fifo_flat | whole | 3,412 | Not run |
+| pa_out_fifo_flat | whole | 4,242 | 2,818.2 um2, 5,391 nets routed and 0 unrouted, 0 DRC violations; setup +1,029.8 / +1,145.4 ps (core); +2,622.4 / +2,829.2 ps (disp), hold +88.8 / +40.6 ps (core); +91.6 / +12.0 ps (disp) (WC / BC). Run on the RTL before its stream outputs were gated by the display reset, which adds four AND gates at its outputs |
 | pa_coord_ctl_flat | control of the coordinate generator | 3,206 | Not run |
 | pa_tile_dir_write_flat | write stage of the directory, reduced build | 3,066 | Stopped at pin placement, because its 1,375 port bits did not fit the edge of a 40 % die. The larger die that it now has has not run |
-| pa_mesh_blend_flat | one blend of the mesh walk | 2,976 | Not run |
+| pa_mesh_blend_flat | one blend of the mesh walk | 2,933 | 348.3 um2, 2,985 nets routed and 0 unrouted, 0 DRC violations; setup +939.6 / +1,618.9 ps, hold +106.3 / +52.3 ps (WC / BC) |
 | pa_scan_box_tile_flat | tile box of the probe box | 3,297 | 1,668.8 um2, 3,989 nets routed and 0 unrouted, 0 DRC violations; setup +1,408.5 / +1,697.5 ps, hold +51.3 / +4.2 ps (WC / BC) |
 | pa_dbg_route_flat | whole | 2,950 | 357.3 um2, 3,783 nets routed and 0 unrouted, 0 DRC violations; setup +1,063.5 / +1,165.1 ps, hold +145.6 / +70.7 ps (WC / BC) |
 | pa_sample_taps_flat | one tap set of the sampler | 2,356 | 236.7 um2, 2,751 nets routed and 0 unrouted, 0 DRC violations; setup +699.6 / +998.4 ps, hold +103.1 / +50.7 ps (WC / BC) |
+| pa_tile_dir_ctl_flat | control of the directory | 3,171 | 378.4 um2, 3,735 nets routed and 0 unrouted, 0 DRC violations; setup +941.7 / +1,111.0 ps, hold +104.4 / +51.6 ps (WC / BC) |
 | pa_tile_dir_fill_flat | fill-request merge of the directory, reduced build | 2,054 | 289.1 um2, 2,127 nets routed and 0 unrouted, 0 DRC violations; setup +961.1 / +1,121.1 ps, hold +103.5 / +50.5 ps (WC / BC) |
 | pa_coord_sum_flat | one sum lane of the coordinate generator | 2,290 | 331.1 um2, 2,557 nets routed and 0 unrouted, 0 DRC violations; setup +1,574.7 / +1,913.6 ps, hold +105.8 / +51.8 ps (WC / BC) |
 | pa_mesh_lane_step_flat | step control of the mesh lane | 2,729 | 463.5 um2, 3,085 nets routed and 0 unrouted, 0 DRC violations; setup +662.4 / +956.3 ps, hold +56.1 / +30.4 ps (WC / BC) |
@@ -284,18 +287,25 @@ machine and take one to three hours past 20,000 cells (known issues K-7).
 | pa_frame_ctrl_flat | whole | 340 | 39.6 um2, 384 nets routed and 0 unrouted, 0 DRC violations; setup +760.8 / +1,034.3 ps, hold +115.3 / +56.2 ps (WC / BC) |
 | pa_tile_dir_set_flat | one set of the directory, reduced build | 241 | 30.0 um2, 262 nets routed and 0 unrouted, 0 DRC violations; setup +907.6 / +1,091.9 ps, hold +128.7 / +63.1 ps (WC / BC) |
 
-Note that pa_tile_dir keeps its ticket counter, prefetch cap, debug port and
-event counts outside the directory parts above, so no layout covers them
-(known issues K-22).
+The parents of the split units hold no logic of their own beyond a few
+gates (at most 17 generic gates per parent, from busy and flush signals), as
+counted by yosys with every laid-out child as a black box. The directory's
+ticket counter, prefetch cap, debug port and event counts are laid out as
+pa_tile_dir_ctl.
 
 `make gates` synthesized pa_lsr_top at the reduced build (2,223,706 cells,
-416,599 um2, 4,452 s, peak 5.3 GB) and built its window model from one
-Verilator library per unit module. After 55 minutes the window case on the
-netlist had written a third of the first frame of each eye, and that part
-held one repeating pixel pattern where the RTL model writes the image. The
-run was stopped without a verdict and the cause has not been found. The
-reset test from X has not run, because the Icarus compiler needs about 22 GB
-for this netlist (known issues K-7).
+416,599 um2, 4,452 s, peak 5.3 GB). The reset test from X runs this netlist
+in Icarus with every cell written as a UDP derived from its liberty
+function, and every UDP is first compared with the platform's model of its
+cell over all input vectors of 0, 1 and X (75 cell types, 10,842
+comparisons, no difference). Started from X, with both resets held for the
+specified 8 clocks, all 16 control outputs were known in every sampled
+clock after reset (4,135 checks), while with the resets withheld 12 of them
+stayed unknown. The run took 554 s at a peak of 4.3 GB. A longer sequence
+that goes on to enable the block and stream frames turns both ARVALID
+outputs unknown about 14 core clocks after CTRL is written, and the window
+case on the netlist differs from the RTL model from core clock 462, so the
+gate-level window case has no pass (known issues K-7).
 
 ## Repository
 
