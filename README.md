@@ -8,8 +8,10 @@ composites head-locked layers, dithers to the panel depth and streams four
 pixels per display clock to the panel. The core clock is 320 MHz and the
 display clock 232 MHz. The target library is ASAP7 with SRAM macros.
 
-The port, register and data-format specification is doc/interface.rst. The
-review findings and the tests that cover them are in doc/design_review.rst.
+This is release 1.0. The port, register and data-format specification is
+doc/interface.rst, the review findings and the tests that cover them are in
+doc/design_review.rst, and doc/known_issues.rst lists what is still open,
+among it the units without a layout and the gate-level window case.
 
 ## Block diagram
 
@@ -144,8 +146,12 @@ The results are listed in the following table.
 | Tile reads in flight, directed phase behind a full request queue at long latency | 48 at each of seeds 1, 2 and 3 | 48 | unit-axi_fill, unit-axi_fill_seed2, unit-axi_fill_seed3 |
 | A client presents a mesh or debug ID whose read is outstanding (tile and header IDs by the fill_busy proof) | the request waits for the last beat, other clients are granted (65 to 90 held requests per seed) | as specified | unit-axi_fill |
 | Recent-table write-back in the select clock of a prefetch and of a demand lookup of that set, same way and other way | 4 cases pass, each cover point hit; with the forward removed in a copy, 3 of the 4 fail on their outcome and the directory checker fails | as specified | unit-cache (writeback_select) |
+| Demand and prefetch of two tiles of one set in consecutive clocks, both orders | 36 clocks of a prefetch held behind a demand allocation, 16 of a demand held behind a prefetch allocation, every quad exact | both orders reached, exact | unit-cache (demand_prefetch_set) |
+| Ticket counter back at the ticket of a queued record (65,546 fills through the prefetch port) | the record waits for the fill of the reissued ticket and samples its own tile | as specified | unit-cache_wrap |
 | Output FIFO entry whose 2-bit frame number has come round, 256 or more quads queued across four quick display restarts | the frame underflows at its first quad, the next frames stream clean | as specified | unit-out_fifo |
 | Reduced build (PA_REDUCED), 256 x 256 window at 64 of 65 clocks, PREFETCH.LEAD 8, roll 8 and -8 at scale 0.8 and 1.3 on raw tiles, roll -7 and 4 on mixed tiles, two frames | every frame bit-exact, no underflow, counters and debug reads as expected | no underflow | top-counters_reduced |
+| Reduced window case with every RAM wrapper above 4,096 bits built from its SRAM macros | every frame bit-exact, no underflow, counters and debug reads as expected | no underflow | top-counters_macro |
+| Nine constrained-random cases (sizes, sources, poses, lens meshes, layers, shadow writes, AXI latency and reordering, errors, toggles, restarts) inside the specified envelope | every frame as the model expects | as specified | top-random_3 to top-random_25 |
 | Reference model against SciPy map_coordinates (order 1) | 100.0 % identical on 24 random 64 x 64 homographies | within 1 LSB | model-selftest |
 | Cache protocol models (pipeline model with 2 queued quads) | no error, 649,118 and 3,724,963 states | no error | make model |
 | Line and branch points of rtl/ over make test, and the cover points of the test plan | 100.0 % of lines (1,436 of 1,436), 99.8 % of branches (1,074 of 1,076), 93 of 93 cover points hit | 90 %, 90 %, every point | make coverage |
