@@ -2,36 +2,34 @@
 // pa_compositor_ctrl.sv : compositor intake, stage control and skid FIFO
 // ============================================================================
 
-// Only the layer and dither fields of cfg, the position and markers of the
-// sampled quad, and flush and abort of frame, are used here. The pixels go
-// to the blend lanes.
-// verilator lint_off UNUSEDSIGNAL
 module pa_compositor_ctrl
   import pa_pkg::*;
 #(
     parameter int unsigned SKID_DEPTH   = 16,
     parameter int unsigned SKID_COUNT_W = $clog2(SKID_DEPTH + 1)
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-           pa_frame_if.unit                         frame,
-    input  eye_cfg_t                                cfg,
-           pa_pix_if.dst                            pix_in,
-           pa_layer_if.dst                          layers,
-           pa_out_if.src                            out,
-    output logic                                    cnt_quad_out,
-    output logic            [  NUM_LAYERS-1:0]      blend_use,
-    output logic            [    QUAD_PIX-1:0][3:0] dither_bias,
-    input  rgb_t            [    QUAD_PIX-1:0]      dither_pix,
-    output logic            [  NUM_LAYERS-1:0]      covered,
-    output logic            [  NUM_LAYERS-1:0]      layer_missing,
-    output logic                                    aborted,
-    output logic                                    accept,
-    output logic            [SKID_COUNT_W-1:0]      skid_count,
-    output logic            [             3:0]      inflight,
-    output logic                                    push
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+           pa_frame_if.unit                                    frame,
+    // Only the layer and dither fields of cfg are read
+    // verilator lint_off UNUSEDSIGNAL
+    input  eye_cfg_t                                           cfg,
+    // verilator lint_on UNUSEDSIGNAL
+           pa_pix_if.dst                                       pix_in,
+           pa_layer_if.dst                                     layers,
+           pa_out_if.src                                       out,
+    output logic                                               cnt_quad_out,
+    output logic            [  NUM_LAYERS-1:0]                 blend_use,
+    output logic            [    QUAD_PIX-1:0][FRAC_OUT_W-1:0] dither_bias,
+    input  rgb_t            [    QUAD_PIX-1:0]                 dither_pix,
+    output logic            [  NUM_LAYERS-1:0]                 covered,
+    output logic            [  NUM_LAYERS-1:0]                 layer_missing,
+    output logic                                               aborted,
+    output logic                                               accept,
+    output logic            [SKID_COUNT_W-1:0]                 skid_count,
+    output logic            [             3:0]                 inflight,
+    output logic                                               push
 );
-  // verilator lint_on UNUSEDSIGNAL
 
   // ==========================================================================
   // Pipeline stages

@@ -11,7 +11,7 @@ module pa_compositor_pixel
     input  logic    [NUM_LAYERS-1:0] layer_err,
     input  logic    [NUM_LAYERS-1:0] blend_use,
     input  dither_e                  dither,
-    input  logic    [           3:0] dither_bias,
+    input  logic    [FRAC_OUT_W-1:0] dither_bias,
     output rgb_t                     pix_out
 );
 
@@ -20,8 +20,10 @@ module pa_compositor_pixel
   // ==========================================================================
   // Stage 0 holds the accepted pixel. Layer l blends in stages 2l + 1
   // (product) and 2l + 2 (sum), and the dither stage follows.
-  localparam int unsigned ProdW = SCH_W + 11;
+  localparam int unsigned AlphaW = CH_W + 1;
+  localparam int unsigned ProdW = SCH_W + AlphaW;
   localparam logic [SCH_W-1:0] ChannelMax = '1;
+  localparam logic [AlphaW-1:0] AlphaOne = 1 << CH_W;
 
   typedef logic [NUM_CH-1:0][SCH_W-1:0] pix_ch_t;
   typedef logic [NUM_CH-1:0][ProdW-1:0] pix_prod_t;
@@ -66,10 +68,10 @@ module pa_compositor_pixel
 
     // Product C (1024 - a'), a' = A + floor(A / 512)
     always_ff @(posedge clk) begin
-      logic [10:0] alpha;
-      logic [10:0] keep;
-      alpha = {1'b0, layer_in[l].a} + 11'(layer_in[l].a[9]);
-      keep  = 11'd1024 - alpha;
+      logic [AlphaW-1:0] alpha;
+      logic [AlphaW-1:0] keep;
+      alpha = {1'b0, layer_in[l].a} + AlphaW'(layer_in[l].a[CH_W-1]);
+      keep  = AlphaOne - alpha;
       for (int c = 0; c < NUM_CH; c++) begin
         product[c] <= color_stage[l][c] * keep;
       end
@@ -92,13 +94,13 @@ module pa_compositor_pixel
         endcase
         // 16 L is added above the rounding point, so one add gives
         // 16 L + floor((C (1024 - a') + 512) / 1024) and its overflow bits.
-        blended = (ProdW + 1)'({layer_ch, 14'd0}) + (ProdW + 1)'(product[c]) + (ProdW + 1)'(512);
+        blended = (ProdW + 1)'({layer_ch, SCH_W'(0)}) + (ProdW + 1)'(product[c]) + (ProdW + 1)'(512);
         if (!blend_use[l]) begin
           color_sum[c] <= color_prod[c];
-        end else if (blended[ProdW:SCH_W+10] != '0) begin
+        end else if (blended[ProdW:SCH_W+CH_W] != '0) begin
           color_sum[c] <= ChannelMax;
         end else begin
-          color_sum[c] <= blended[SCH_W+9:10];
+          color_sum[c] <= blended[SCH_W+CH_W-1:CH_W];
         end
       end
       layer_sum <= layer_prod;
@@ -110,25 +112,34 @@ module pa_compositor_pixel
   // ==========================================================================
   // Ordered dither
   // ==========================================================================
+  // The bias is added at the lowest kept bit of the depth, and a carry out of
+  // the sum saturates the channel at the top code of that depth.
+  localparam int unsigned LevelW = SCH_W + 1;
+  localparam int unsigned Drop8 = CH_W - 8;
+  localparam int unsigned Drop6 = CH_W - 6;
+  localparam ch_t Top8 = ch_t'('1) << Drop8;
+  localparam ch_t Top6 = ch_t'('1) << Drop6;
+  localparam ch_t Top10 = '1;
+
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CH; c++) begin
       // Each depth reads its own upper bits of the sum.
       // verilator lint_off UNUSEDSIGNAL
-      logic [14:0] level;
+      logic [LevelW-1:0] level;
       // verilator lint_on UNUSEDSIGNAL
-      ch_t         o;
+      ch_t               o;
       case (dither)
         DITHER_8: begin
-          level = {1'b0, color_stage[NUM_LAYERS][c]} + {9'd0, dither_bias, 2'd0};
-          o = (level[14:6] > 9'd255) ? 10'd1020 : {level[13:6], 2'b00};
+          level = LevelW'(color_stage[NUM_LAYERS][c]) + (LevelW'(dither_bias) << Drop8);
+          o = level[SCH_W] ? Top8 : {level[SCH_W-1:FRAC_OUT_W+Drop8], Drop8'(0)};
         end
         DITHER_6: begin
-          level = {1'b0, color_stage[NUM_LAYERS][c]} + {7'd0, dither_bias, 4'd0};
-          o = (level[14:8] > 7'd63) ? 10'd1008 : {level[13:8], 4'b0000};
+          level = LevelW'(color_stage[NUM_LAYERS][c]) + (LevelW'(dither_bias) << Drop6);
+          o = level[SCH_W] ? Top6 : {level[SCH_W-1:FRAC_OUT_W+Drop6], Drop6'(0)};
         end
         default: begin
-          level = {1'b0, color_stage[NUM_LAYERS][c]} + {11'd0, dither_bias};
-          o = (level[14:4] > 11'd1023) ? 10'd1023 : level[13:4];
+          level = LevelW'(color_stage[NUM_LAYERS][c]) + LevelW'(dither_bias);
+          o = level[SCH_W] ? Top10 : level[SCH_W-1:FRAC_OUT_W];
         end
       endcase
       case (c)

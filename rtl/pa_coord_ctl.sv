@@ -2,8 +2,6 @@
 // pa_coord_ctl.sv : issue and control pipeline of the coordinate generator
 // ============================================================================
 
-// Only the mesh fields of cfg are used.
-// verilator lint_off UNUSEDSIGNAL
 module pa_coord_ctl
   import pa_pkg::*;
 #(
@@ -20,36 +18,38 @@ module pa_coord_ctl
     input  logic                                  flush,
     input  logic                                  run,
     input  logic                                  abort,
-    input  logic        [          FRAME_NUM_W-1:0] frame_num,
-    input  logic        [              SLICE_W-1:0] slices_latched,
-    output logic        [              SLICE_W-1:0] coord_slice,
-    input  eye_cfg_t                                cfg,
-    input  disp_cfg_t                               disp,
-    input  pose_t       [                      1:0] pose,
-    input  logic        [                     18:0] produced,
+    input  logic        [        FRAME_NUM_W-1:0] frame_num,
+    input  logic        [            SLICE_W-1:0] slices_latched,
+    output logic        [            SLICE_W-1:0] coord_slice,
+    // Only the mesh fields of cfg and the active size of disp are read
+    // verilator lint_off UNUSEDSIGNAL
+    input  eye_cfg_t                              cfg,
+    input  disp_cfg_t                             disp,
+    // verilator lint_on UNUSEDSIGNAL
+    input  pose_t       [                    1:0] pose,
+    input  logic        [                   18:0] produced,
     input  logic        [$clog2(OUT_DEPTH+1)-1:0] out_count,
-    input  logic        [                     30:0] lane0_quotient,
-    output logic        [                     12:0] n_area,
-    output logic        [                     30:0] n_recip,
+    input  logic        [                   30:0] lane0_quotient,
+    output logic        [                   12:0] n_area,
+    output logic        [                   30:0] n_recip,
     output logic                                  mesh_on,
     output logic                                  walk_start,
     output homography_t                           hom,
-    output logic        [              OUT_X_W-1:0] x0,
-    output logic        [              OUT_Y_W-1:0] y,
+    output logic        [            OUT_X_W-1:0] x0,
+    output logic        [            OUT_Y_W-1:0] y,
     output logic                                  recip_w,
     output logic                                  recip_nx,
     output logic                                  lane_valid,
     output logic                                  lane_prologue,
     output logic                                  lane_last,
-    output logic        [          FRAME_NUM_W-1:0] sum_frame,
-    output logic        [              OUT_Y_W-1:0] sum_line,
-    output logic        [             OUT_QX_W-1:0] sum_qx,
+    output logic        [        FRAME_NUM_W-1:0] sum_frame,
+    output logic        [            OUT_Y_W-1:0] sum_line,
+    output logic        [           OUT_QX_W-1:0] sum_qx,
     output logic                                  sum_sof,
     output logic                                  sum_eol,
     output logic                                  push,
-    output logic        [                      6:0] inflight
+    output logic        [                    6:0] inflight
 );
-  // verilator lint_on UNUSEDSIGNAL
 
   localparam int unsigned NoMeshArea = 64;
 

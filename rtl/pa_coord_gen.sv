@@ -2,8 +2,6 @@
 // pa_coord_gen.sv : per-pixel source coordinates of one eye
 // ============================================================================
 
-// Only the mesh fields of cfg and the raster size of disp are used.
-// verilator lint_off UNUSEDSIGNAL
 module pa_coord_gen
   import pa_pkg::*;
 (
@@ -16,7 +14,6 @@ module pa_coord_gen
           pa_mesh_if.coord        mesh,
           pa_quad_if.src          quad_out
 );
-  // verilator lint_on UNUSEDSIGNAL
 
   // ==========================================================================
   // Pipeline stages
@@ -35,12 +32,16 @@ module pa_coord_gen
   localparam int unsigned StageOut = StageSplit + 2;
   localparam int unsigned OutDepth = 48;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+  localparam int unsigned InflightW = 7;
+  localparam int unsigned ProducedW = 19;
+  localparam int unsigned NRecipW = DIV_QUOT_W - 1;
+  localparam int unsigned NumAxes = 2;
 
-  typedef logic signed [48:0] w_t;
-  typedef logic signed [56:0] nx_t;
-  typedef logic signed [31:0] quot_t;
-  typedef logic signed [28:0] hom_q_t;
-  typedef logic signed [19:0] mesh_q_t;
+  typedef logic signed [DEN_W-1:0] w_t;
+  typedef logic signed [NUM_W-1:0] nx_t;
+  typedef logic signed [DIV_QUOT_W-1:0] quot_t;
+  typedef logic signed [HOM_Q_W-1:0] hom_q_t;
+  typedef logic signed [MESH_Q_W-1:0] mesh_q_t;
 
   logic aborting;
   logic clear;
@@ -51,30 +52,30 @@ module pa_coord_gen
   // ==========================================================================
   // Issue and control pipeline
   // ==========================================================================
-  logic                                    mesh_on;
-  logic                                    walk_start;
-  logic                  [           12:0] n_area;
-  logic                  [           30:0] n_recip;
-  logic                  [           18:0] produced;
-  logic                  [  OutCountW-1:0] out_count;
-  logic                                    push;
-  logic                                    recip_w;
-  logic                                    recip_nx;
-  logic                                    lane_valid;
-  logic                                    lane_prologue;
-  logic                                    lane_last;
-  logic                  [FRAME_NUM_W-1:0] sum_frame;
-  logic                  [    OUT_Y_W-1:0] sum_line;
-  logic                  [   OUT_QX_W-1:0] sum_qx;
-  logic                                    sum_sof;
-  logic                                    sum_eol;
-  homography_t                             hom_0;
-  logic                  [    OUT_X_W-1:0] x0_0;
-  logic                  [    OUT_Y_W-1:0] y_0;
-  quot_t       [QUAD_PIX-1:0][1:0]         quotient;
+  logic                                       mesh_on;
+  logic                                       walk_start;
+  logic        [     AREA_W-1:0]              n_area;
+  logic        [    NRecipW-1:0]              n_recip;
+  logic        [  ProducedW-1:0]              produced;
+  logic        [  OutCountW-1:0]              out_count;
+  logic                                       push;
+  logic                                       recip_w;
+  logic                                       recip_nx;
+  logic                                       lane_valid;
+  logic                                       lane_prologue;
+  logic                                       lane_last;
+  logic        [FRAME_NUM_W-1:0]              sum_frame;
+  logic        [    OUT_Y_W-1:0]              sum_line;
+  logic        [   OUT_QX_W-1:0]              sum_qx;
+  logic                                       sum_sof;
+  logic                                       sum_eol;
+  homography_t                                hom_0;
+  logic        [    OUT_X_W-1:0]              x0_0;
+  logic        [    OUT_Y_W-1:0]              y_0;
+  quot_t       [   QUAD_PIX-1:0][NumAxes-1:0] quotient;
   // The in-flight count is read only by the bound checker.
   // verilator lint_off UNUSEDSIGNAL
-  logic                  [            6:0] inflight;
+  logic        [  InflightW-1:0]              inflight;
   // verilator lint_on UNUSEDSIGNAL
 
   pa_coord_ctl #(
@@ -99,7 +100,7 @@ module pa_coord_gen
       .pose          (pose),
       .produced      (produced),
       .out_count     (out_count),
-      .lane0_quotient(quotient[0][0][30:0]),
+      .lane0_quotient(quotient[0][0][NRecipW-1:0]),
       .n_area        (n_area),
       .n_recip       (n_recip),
       .mesh_on       (mesh_on),
@@ -142,13 +143,13 @@ module pa_coord_gen
   // ==========================================================================
   // Operand delays
   // ==========================================================================
-  logic [QUAD_PIX-1:0][47:0] w_recip;
-  logic [QUAD_PIX-1:0][47:0] w_div;
-  nx_t  [QUAD_PIX-1:0]       nx_div;
-  nx_t  [QUAD_PIX-1:0]       ny_div;
-  logic [QUAD_PIX-1:0][ 1:0] coarse;
-  logic [QUAD_PIX-1:0]       low_w_split;
-  logic [QUAD_PIX-1:0][ 1:0] coarse_split;
+  logic [QUAD_PIX-1:0][DIV_DEN_W-1:0] w_recip;
+  logic [QUAD_PIX-1:0][DIV_DEN_W-1:0] w_div;
+  nx_t  [QUAD_PIX-1:0]                nx_div;
+  nx_t  [QUAD_PIX-1:0]                ny_div;
+  logic [QUAD_PIX-1:0][  NumAxes-1:0] coarse;
+  logic [QUAD_PIX-1:0]                low_w_split;
+  logic [QUAD_PIX-1:0][  NumAxes-1:0] coarse_split;
 
   pa_coord_delay #(
       .W_DELAY     (RecipLat),
@@ -175,8 +176,8 @@ module pa_coord_gen
   // ==========================================================================
   // Reciprocal and exact division
   // ==========================================================================
-  logic [QUAD_PIX-1:0][ 5:0] exponent;
-  logic [QUAD_PIX-1:0][23:0] recip;
+  logic [QUAD_PIX-1:0][RECIP_EXP_W-1:0] exponent;
+  logic [QUAD_PIX-1:0][    RECIP_W-1:0] recip;
 
   for (genvar k = 0; k < QUAD_PIX; k++) begin : g_lane
     pa_recip u_recip (
@@ -212,14 +213,14 @@ module pa_coord_gen
   // ==========================================================================
   // Split by N
   // ==========================================================================
-  hom_q_t [QUAD_PIX-1:0][1:0]       hom_q;
-  logic   [QUAD_PIX-1:0][1:0][11:0] hom_r;
+  hom_q_t [QUAD_PIX-1:0][NumAxes-1:0]                 hom_q;
+  logic   [QUAD_PIX-1:0][NumAxes-1:0][AREA_REM_W-1:0] hom_r;
 
   for (genvar k = 0; k < QUAD_PIX; k++) begin : g_split
-    for (genvar axis = 0; axis < 2; axis++) begin : g_axis
+    for (genvar axis = 0; axis < NumAxes; axis++) begin : g_axis
       pa_nsplit #(
-          .VALUE_W(32),
-          .QUOT_W (29)
+          .VALUE_W(DIV_QUOT_W),
+          .QUOT_W (HOM_Q_W)
       ) u_split (
           .clk      (clk),
           .value    (quotient[k][axis]),
@@ -236,15 +237,15 @@ module pa_coord_gen
   // ==========================================================================
   // The record valid flags are read only by the bound checker.
   // verilator lint_off UNUSEDSIGNAL
-  logic                               step_valid;
-  logic    [         5:0][29:0]       step_data;
-  logic                               step_pop;
-  logic                               start_valid;
+  logic                                                    step_valid;
+  logic    [MESH_AXES-1:0][MESH_REC_W-1:0]                 step_data;
+  logic                                                    step_pop;
+  logic                                                    start_valid;
   // verilator lint_on UNUSEDSIGNAL
-  logic    [         5:0][29:0]       start_data;
-  logic                               start_pop;
-  mesh_q_t [QUAD_PIX-1:0][ 5:0]       mesh_q;
-  logic    [QUAD_PIX-1:0][ 5:0][11:0] mesh_r;
+  logic    [MESH_AXES-1:0][MESH_REC_W-1:0]                 start_data;
+  logic                                                    start_pop;
+  mesh_q_t [ QUAD_PIX-1:0][ MESH_AXES-1:0]                 mesh_q;
+  logic    [ QUAD_PIX-1:0][ MESH_AXES-1:0][AREA_REM_W-1:0] mesh_r;
 
   pa_mesh_walk u_walk (
       .clk        (clk),

@@ -2,10 +2,6 @@
 // pa_decomp.sv : tile decoder for constant, residual and raw tiles
 // ============================================================================
 
-// The decoder is laid out in parts: the control (beat fetch, header and
-// field parse, decode step), the tile buffers, the row extract, eight
-// pixel unpacks of one module and the tile register with the completion.
-// This body only connects them.
 module pa_decomp
   import pa_pkg::*;
 (
@@ -30,23 +26,23 @@ module pa_decomp
   // ==========================================================================
   // Control
   // ==========================================================================
-  logic                                          land_valid;
-  logic                                          land_sel;
-  logic [  BeatWidth-1:0]                        land_beat;
-  logic                                          d_sel;
-  logic [   RowWidth-1:0]                        d_row;
-  logic [OffsetWidth-1:0]                        d_offset;
-  logic                                          d_go;
-  logic                                          d_last;
-  logic                                          d_single;
-  logic                                          d_raw;
-  logic                                          d_fail;
-  logic                                          d_hdr_fail;
-  logic                                          d_fmt_fail;
-  logic [     SLOT_W-1:0]                        d_slot;
-  logic [   SumWidth-1:0]                        d_sum;
-  logic [     NUM_CH-1:0][     3:0]              d_width;
-  logic [     NUM_CH-1:0][CH_W-1:0]              d_base;
+  logic                             land_valid;
+  logic                             land_sel;
+  logic [  BeatWidth-1:0]           land_beat;
+  logic                             d_sel;
+  logic [   RowWidth-1:0]           d_row;
+  logic [OffsetWidth-1:0]           d_offset;
+  logic                             d_go;
+  logic                             d_last;
+  logic                             d_single;
+  logic                             d_raw;
+  logic                             d_fail;
+  logic                             d_hdr_fail;
+  logic                             d_fmt_fail;
+  logic [     SLOT_W-1:0]           d_slot;
+  logic [   SumWidth-1:0]           d_sum;
+  logic [     NUM_CH-1:0][     3:0] d_width;
+  logic [     NUM_CH-1:0][CH_W-1:0] d_base;
 
   pa_decomp_ctrl u_ctrl (
       .clk         (clk),
@@ -99,9 +95,9 @@ module pa_decomp
   // ==========================================================================
   // Row extract and pixel unpacks
   // ==========================================================================
-  logic [  NUM_CH-1:0][TILE_DIM-1:0][CH_W-1:0] raw_row;
-  logic [WindowBits-1:0]                        window;
-  logic [TILE_DIM-1:0][  NUM_CH-1:0][CH_W-1:0] bpr_pix;
+  logic [    NUM_CH-1:0][TILE_DIM-1:0][CH_W-1:0] raw_row;
+  logic [WindowBits-1:0]                         window;
+  logic [  TILE_DIM-1:0][  NUM_CH-1:0][CH_W-1:0] bpr_pix;
 
   pa_decomp_row u_row (
       .d_data  (d_data),

@@ -2,9 +2,6 @@
 // pa_decomp_bufs.sv : tile buffers of the decoder
 // ============================================================================
 
-// Two tile buffers of eight beats. A landed beat is written into the buffer
-// and beat that it was read for, and the decode step reads the whole tile of
-// its buffer.
 module pa_decomp_bufs
   import pa_pkg::*;
 #(

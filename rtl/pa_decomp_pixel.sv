@@ -2,10 +2,6 @@
 // pa_decomp_pixel.sv : base-plus-residual unpack of one pixel of a row
 // ============================================================================
 
-// The residuals of a row are packed pixel by pixel, each pixel the channel
-// fields in order at their widths, from the bottom of the window. The
-// column is a port rather than a parameter, so that the eight unpacks of a
-// row are one module.
 module pa_decomp_pixel
   import pa_pkg::*;
 #(
@@ -13,12 +9,14 @@ module pa_decomp_pixel
     localparam int unsigned SUM_W    = $clog2(NUM_CH * BPR_WIDTH_MAX + 1),
     localparam int unsigned WINDOW_W = TILE_DIM * NUM_CH * BPR_WIDTH_MAX
 ) (
-    input  logic [   COL_W-1:0]               col,
-    input  logic [   SUM_W-1:0]               sum,
-    input  logic [  NUM_CH-1:0][     3:0]     width,
-    input  logic [  NUM_CH-1:0][CH_W-1:0]     base,
-    input  logic [WINDOW_W-1:0]               window,
-    output logic [  NUM_CH-1:0][CH_W-1:0]     pixel
+    // A port rather than a parameter, so that the eight unpacks of a row are
+    // one module
+    input  logic [   COL_W-1:0]           col,
+    input  logic [   SUM_W-1:0]           sum,
+    input  logic [  NUM_CH-1:0][     3:0] width,
+    input  logic [  NUM_CH-1:0][CH_W-1:0] base,
+    input  logic [WINDOW_W-1:0]           window,
+    output logic [  NUM_CH-1:0][CH_W-1:0] pixel
 );
 
   localparam int unsigned BitPosWidth = $clog2(WINDOW_W);

@@ -2,11 +2,6 @@
 // pa_decomp_row.sv : row extract of the decoder
 // ============================================================================
 
-// The raw row of the decode step is one beat of eight pixel words. A
-// residual row starts on a byte boundary and spans at most two beats, so
-// the beat of its start and the one after it, shifted by the byte within
-// that beat, bring it to the bottom of the window that the pixel unpacks
-// read. Past the last beat the window reads zeros.
 module pa_decomp_row
   import pa_pkg::*;
 #(
@@ -15,11 +10,11 @@ module pa_decomp_row
     localparam int unsigned TILE_BITS = TILE_BYTES * 8,
     localparam int unsigned WINDOW_W  = TILE_DIM * NUM_CH * BPR_WIDTH_MAX
 ) (
-    input  logic [TILE_BITS-1:0]                             d_data,
-    input  logic [    ROW_W-1:0]                             d_row,
-    input  logic [ OFFSET_W-1:0]                             d_offset,
+    input  logic [TILE_BITS-1:0]                         d_data,
+    input  logic [    ROW_W-1:0]                         d_row,
+    input  logic [ OFFSET_W-1:0]                         d_offset,
     output logic [   NUM_CH-1:0][TILE_DIM-1:0][CH_W-1:0] raw_row,
-    output logic [ WINDOW_W-1:0]                             window
+    output logic [ WINDOW_W-1:0]                         window
 );
 
   localparam int unsigned WordBits = 32;
@@ -39,6 +34,8 @@ module pa_decomp_row
   end
 
   // Residual row window
+  // A residual row starts on a byte boundary and spans at most two beats.
+  // Past the last beat the window reads zeros.
   logic [       BeatW-1:0] start_beat;
   logic [   BeatShift-1:0] start_byte;
   logic [2*AXI_DATA_W-1:0] pair;

@@ -2,48 +2,45 @@
 // pa_decomp_tile.sv : tile register and completion of the decoder
 // ============================================================================
 
-// Each decode step writes one row of the tile register, or the whole tile
-// in one color for a constant or failed tile. The last step hands the tile
-// to the store and completes its ticket one clock later.
 module pa_decomp_tile
   import pa_pkg::*;
 #(
     localparam int unsigned ROW_W = $clog2(TILE_DIM)
 ) (
-    input  logic                                             clk,
-    input  logic                                             rst_n,
-    input  logic                                             flush,
-    input  logic                                             abort,
-    input  rgb_t                                             fallback_color,
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic abort,
+    input rgb_t fallback_color,
 
     // ========================================================================
     // Decode step
     // ========================================================================
-    input  logic                                             d_go,
-    input  logic                                             d_last,
-    input  logic                                             d_single,
-    input  logic                                             d_raw,
-    input  logic                                             d_fail,
-    input  logic                                             d_hdr_fail,
-    input  logic                                             d_fmt_fail,
-    input  logic       [  SLOT_W-1:0]                        d_slot,
-    input  logic       [   ROW_W-1:0]                        d_row,
-    input  logic       [   PIX_W-1:0]                        d_first,
-    input  logic       [  NUM_CH-1:0][TILE_DIM-1:0][CH_W-1:0] raw_row,
-    input  logic       [TILE_DIM-1:0][  NUM_CH-1:0][CH_W-1:0] bpr_pix,
+    input logic                                        d_go,
+    input logic                                        d_last,
+    input logic                                        d_single,
+    input logic                                        d_raw,
+    input logic                                        d_fail,
+    input logic                                        d_hdr_fail,
+    input logic                                        d_fmt_fail,
+    input logic [  SLOT_W-1:0]                         d_slot,
+    input logic [   ROW_W-1:0]                         d_row,
+    input logic [   PIX_W-1:0]                         d_first,
+    input logic [  NUM_CH-1:0][TILE_DIM-1:0][CH_W-1:0] raw_row,
+    input logic [TILE_DIM-1:0][  NUM_CH-1:0][CH_W-1:0] bpr_pix,
 
     // ========================================================================
     // Store write and ticket completion
     // ========================================================================
-    output logic                                             wr_out_valid,
-    output logic       [  SLOT_W-1:0]                        wr_out_slot,
-    output tile_data_t                                       wr_out_data,
-    output logic                                             done_out_valid,
-    output logic       [TICKET_W-1:0]                        done_out_ticket,
-    output logic       [  SLOT_W-1:0]                        done_out_slot,
-    output logic                                             done_out_err,
-    output logic                                             cnt_hdr_error,
-    output logic                                             evt_hdr_err
+    output logic                      wr_out_valid,
+    output logic       [  SLOT_W-1:0] wr_out_slot,
+    output tile_data_t                wr_out_data,
+    output logic                      done_out_valid,
+    output logic       [TICKET_W-1:0] done_out_ticket,
+    output logic       [  SLOT_W-1:0] done_out_slot,
+    output logic                      done_out_err,
+    output logic                      cnt_hdr_error,
+    output logic                      evt_hdr_err
 );
 
   typedef logic [NUM_CH-1:0][TILE_DIM-1:0][CH_W-1:0] row_t;
@@ -96,6 +93,7 @@ module pa_decomp_tile
   // ==========================================================================
   // Completion
   // ==========================================================================
+  // The ticket completes one clock after the store write.
   always_ff @(posedge clk) begin
     if (!rst_n || flush || abort) begin
       wr_valid   <= 1'b0;

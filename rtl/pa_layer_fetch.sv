@@ -514,7 +514,9 @@ module pa_layer_fetch
       end
     end
 
-    // Output buffer, which covers the read latency of the RAM
+    // Output buffer, which covers the read latency of the RAM. A read issues
+    // only while the buffer count and the read in flight leave room, so
+    // in_ready is not needed.
     // verilator lint_off PINCONNECTEMPTY
     pa_fifo #(
         .DEPTH(OutDepth),

@@ -4,32 +4,37 @@
 
 module pa_mesh_lane_pixel
   import pa_pkg::*;
-(
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     clear,
-    input  logic                     mesh_en,
-    input  logic        [12:0]       n,
-    input  logic        [ 2:0]       alpha_1,
-    input  logic        [ 2:0]       beta_1,
-    input  logic        [ 5:0][29:0] base_1,
-    input  logic        [ 5:0][29:0] current_1,
-    input  logic        [ 5:0][29:0] head_1,
-    input  logic        [ 4:1][14:0] n_multiple,
-    input  logic                     valid_3,
-    input  logic                     load_3,
-    input  logic                     prologue_3,
-    output logic signed [ 5:0][19:0] mesh_q,
-    output logic        [ 5:0][11:0] mesh_r
+#(
+    localparam int unsigned STEPS_MAX  = 4,
+    localparam int unsigned WEIGHT_W   = $clog2(STEPS_MAX + 1),
+    localparam int unsigned MULTIPLE_W = AREA_W + 2
+) (
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic                                        clear,
+    input  logic                                        mesh_en,
+    input  logic        [   AREA_W-1:0]                 n,
+    input  logic        [ WEIGHT_W-1:0]                 alpha_1,
+    input  logic        [ WEIGHT_W-1:0]                 beta_1,
+    input  logic        [MESH_AXES-1:0][MESH_REC_W-1:0] base_1,
+    input  logic        [MESH_AXES-1:0][MESH_REC_W-1:0] current_1,
+    input  logic        [MESH_AXES-1:0][MESH_REC_W-1:0] head_1,
+    input  logic        [  STEPS_MAX:1][MULTIPLE_W-1:0] n_multiple,
+    input  logic                                        valid_3,
+    input  logic                                        load_3,
+    input  logic                                        prologue_3,
+    output logic signed [MESH_AXES-1:0][  MESH_Q_W-1:0] mesh_q,
+    output logic        [MESH_AXES-1:0][AREA_REM_W-1:0] mesh_r
 );
 
   // The lane holds M / N of its pixel as quotient and remainder.
-  localparam int unsigned NumAxes = 2 * NUM_CH;
+  localparam int unsigned NumAxes = MESH_AXES;
 
-  typedef logic signed [19:0] quot_t;
-  typedef logic [14:0] wide_rem_t;
+  typedef logic signed [MESH_Q_W-1:0] quot_t;
+  typedef logic [MULTIPLE_W-1:0] wide_rem_t;
+  typedef logic [AREA_REM_W-1:0] rem_t;
 
-  function automatic quot_t record_q(logic [17:0] quotient);
+  function automatic quot_t record_q(logic [MESH_REC_Q_W-1:0] quotient);
     return quot_t'($signed(quotient));
   endfunction
 
@@ -42,19 +47,19 @@ module pa_mesh_lane_pixel
   always_ff @(posedge clk) begin
     for (int a = 0; a < NumAxes; a++) begin
       sum_q_2[a] <= record_q(
-          base_1[a][29:12]
+          base_1[a][MESH_REC_W-1:AREA_REM_W]
       ) + record_q(
-          current_1[a][29:12]
+          current_1[a][MESH_REC_W-1:AREA_REM_W]
       ) * $signed(
           {1'b0, alpha_1}
       ) + record_q(
-          head_1[a][29:12]
+          head_1[a][MESH_REC_W-1:AREA_REM_W]
       ) * $signed(
           {1'b0, beta_1}
       );
-      sum_r_2[a] <= wide_rem_t'(base_1[a][11:0])
-          + wide_rem_t'(current_1[a][11:0]) * wide_rem_t'(alpha_1)
-          + wide_rem_t'(head_1[a][11:0]) * wide_rem_t'(beta_1);
+      sum_r_2[a] <= wide_rem_t'(base_1[a][AREA_REM_W-1:0])
+          + wide_rem_t'(current_1[a][AREA_REM_W-1:0]) * wide_rem_t'(alpha_1)
+          + wide_rem_t'(head_1[a][AREA_REM_W-1:0]) * wide_rem_t'(beta_1);
     end
   end
 
@@ -62,19 +67,19 @@ module pa_mesh_lane_pixel
   // Remainder normalization
   // ==========================================================================
   // The sum of the base and four steps stays below 5N.
-  quot_t [NumAxes-1:0]       step_q_3;
-  logic  [NumAxes-1:0][11:0] step_r_3;
+  quot_t [NumAxes-1:0] step_q_3;
+  rem_t  [NumAxes-1:0] step_r_3;
 
   always_ff @(posedge clk) begin
     for (int a = 0; a < NumAxes; a++) begin
-      logic [ 2:0] whole;
-      logic [11:0] reduced;
+      logic [WEIGHT_W-1:0] whole;
+      rem_t                reduced;
       whole   = '0;
-      reduced = 12'(sum_r_2[a]);
-      for (int m = 4; m >= 1; m--) begin
-        if (whole == 3'd0 && sum_r_2[a] >= n_multiple[m]) begin
-          whole   = 3'(m);
-          reduced = 12'(sum_r_2[a] - n_multiple[m]);
+      reduced = rem_t'(sum_r_2[a]);
+      for (int m = STEPS_MAX; m >= 1; m--) begin
+        if (whole == '0 && sum_r_2[a] >= n_multiple[m]) begin
+          whole   = WEIGHT_W'(m);
+          reduced = rem_t'(sum_r_2[a] - n_multiple[m]);
         end
       end
       step_q_3[a] <= sum_q_2[a] + quot_t'(whole);
@@ -85,8 +90,8 @@ module pa_mesh_lane_pixel
   // ==========================================================================
   // Lane accumulator
   // ==========================================================================
-  quot_t [NumAxes-1:0]       acc_q;
-  logic  [NumAxes-1:0][11:0] acc_r;
+  quot_t [NumAxes-1:0] acc_q;
+  rem_t  [NumAxes-1:0] acc_r;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -94,17 +99,17 @@ module pa_mesh_lane_pixel
       acc_r <= '0;
     end else if (valid_3) begin
       for (int a = 0; a < NumAxes; a++) begin
-        logic [12:0] total;
+        logic [AREA_REM_W:0] total;
         total = {1'b0, acc_r[a]} + {1'b0, step_r_3[a]};
         if (load_3) begin
           acc_q[a] <= step_q_3[a];
           acc_r[a] <= step_r_3[a];
         end else if (total >= n) begin
           acc_q[a] <= acc_q[a] + step_q_3[a] + 1'b1;
-          acc_r[a] <= 12'(total - n);
+          acc_r[a] <= rem_t'(total - n);
         end else begin
           acc_q[a] <= acc_q[a] + step_q_3[a];
-          acc_r[a] <= 12'(total);
+          acc_r[a] <= rem_t'(total);
         end
       end
     end

@@ -2,27 +2,30 @@
 // pa_mesh_records.sv : step and start record FIFOs of the mesh walk
 // ============================================================================
 
-module pa_mesh_records #(
-    parameter int unsigned STEP_DEPTH  = 32,
-    parameter int unsigned START_DEPTH = 4
+module pa_mesh_records
+  import pa_pkg::*;
+#(
+    parameter  int unsigned STEP_DEPTH  = 32,
+    parameter  int unsigned START_DEPTH = 4,
+    localparam int unsigned PRODUCED_W  = 19
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   clear,
-    input  logic                   issue_step,
-    input  logic                   issue_start,
-    input  logic                   push_step,
-    input  logic                   push_start,
-    input  logic [     5:0][29:0] record,
-    output logic                   step_room,
-    output logic                   start_room,
-    output logic                   step_valid,
-    output logic [     5:0][29:0] step_data,
-    input  logic                   step_pop,
-    output logic                   start_valid,
-    output logic [     5:0][29:0] start_data,
-    input  logic                   start_pop,
-    output logic [          18:0] produced
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  clear,
+    input  logic                                  issue_step,
+    input  logic                                  issue_start,
+    input  logic                                  push_step,
+    input  logic                                  push_start,
+    input  logic [ MESH_AXES-1:0][MESH_REC_W-1:0] record,
+    output logic                                  step_room,
+    output logic                                  start_room,
+    output logic                                  step_valid,
+    output logic [ MESH_AXES-1:0][MESH_REC_W-1:0] step_data,
+    input  logic                                  step_pop,
+    output logic                                  start_valid,
+    output logic [ MESH_AXES-1:0][MESH_REC_W-1:0] start_data,
+    input  logic                                  start_pop,
+    output logic [PRODUCED_W-1:0]                 produced
 );
 
   localparam int unsigned StepCountW = $clog2(STEP_DEPTH + 1);
@@ -47,7 +50,7 @@ module pa_mesh_records #(
     end else begin
       step_inflight  <= step_inflight + StepCountW'(issue_step) - StepCountW'(push_step);
       start_inflight <= start_inflight + StartCountW'(issue_start) - StartCountW'(push_start);
-      produced       <= produced + 19'(push_step);
+      produced       <= produced + PRODUCED_W'(push_step);
     end
   end
 
@@ -58,7 +61,7 @@ module pa_mesh_records #(
   // verilator lint_off PINCONNECTEMPTY
   pa_fifo #(
       .DEPTH(STEP_DEPTH),
-      .WIDTH(6 * 30)
+      .WIDTH(MESH_AXES * MESH_REC_W)
   ) u_step_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -74,7 +77,7 @@ module pa_mesh_records #(
 
   pa_fifo #(
       .DEPTH(START_DEPTH),
-      .WIDTH(6 * 30)
+      .WIDTH(MESH_AXES * MESH_REC_W)
   ) u_start_fifo (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -2,15 +2,17 @@
 // pa_persp_div.sv : exact floor of 2^22 NX / W
 // ============================================================================
 
-module pa_persp_div (
-    input  logic               clk,
-    input  logic signed [56:0] nx,
-    input  logic        [47:0] w,
-    input  logic        [ 5:0] exponent,
-    input  logic        [23:0] recip,
-    input  logic        [12:0] n,
-    output logic signed [31:0] quotient,
-    output logic               coarse
+module pa_persp_div
+  import pa_pkg::*;
+(
+    input  logic                          clk,
+    input  logic signed [      NUM_W-1:0] nx,
+    input  logic        [  DIV_DEN_W-1:0] w,
+    input  logic        [RECIP_EXP_W-1:0] exponent,
+    input  logic        [    RECIP_W-1:0] recip,
+    input  logic        [     AREA_W-1:0] n,
+    output logic signed [ DIV_QUOT_W-1:0] quotient,
+    output logic                          coarse
 );
 
   // Two quotient steps through the same reciprocal, then a final step of at
@@ -18,12 +20,36 @@ module pa_persp_div (
   // N x [-2^18, 2^19) that the coordinate is out of range whatever the mesh.
 
   // ==========================================================================
+  // Step widths
+  // ==========================================================================
+  localparam int unsigned QuotShift = 22;
+  localparam int unsigned CoarseDrop = 12;
+  localparam int unsigned RecipFrac = RECIP_W - 1;
+  localparam int unsigned BoundHighLog2 = 19;
+  localparam int unsigned BoundLowLog2 = 18;
+
+  localparam int unsigned ZW = 34;
+  localparam int unsigned ZrW = ZW + RECIP_W;
+  localparam int unsigned Q0W = ZrW - RecipFrac;
+  localparam int unsigned QhW = DIV_QUOT_W - CoarseDrop;
+  localparam int unsigned QhwW = QhW + DIV_DEN_W;
+  localparam int unsigned R0pW = 51;
+  localparam int unsigned R0Shift = QuotShift - CoarseDrop;
+  localparam int unsigned Z1W = 18;
+  localparam int unsigned Z1rW = Z1W + RECIP_W;
+  localparam int unsigned Q1W = Z1rW - RecipFrac;
+  localparam int unsigned Q1wW = Q1W + DIV_DEN_W;
+  localparam int unsigned R1W = R0pW + 1;
+  localparam int unsigned QsW = DIV_QUOT_W + 1;
+  localparam int unsigned StepW = 3;
+
+  // ==========================================================================
   // Operand delays
   // ==========================================================================
-  logic signed [56:0] nx_d[6];
-  logic [47:0] w_d[14];
-  logic [5:0] exponent_d[7];
-  logic [23:0] recip_d[8];
+  logic signed [NUM_W-1:0] nx_d[6];
+  logic [DIV_DEN_W-1:0] w_d[14];
+  logic [RECIP_EXP_W-1:0] exponent_d[7];
+  logic [RECIP_W-1:0] recip_d[8];
 
   always_ff @(posedge clk) begin
     nx_d[0]       <= nx;
@@ -47,24 +73,24 @@ module pa_persp_div (
   // ==========================================================================
   // Step 1: Z = NX 2^22 / 2^e, saturated at 34 bits
   // ==========================================================================
-  logic signed [56:0] z_full;
-  logic signed [33:0] z_1;
-  logic               sat_1;
+  logic signed [NUM_W-1:0] z_full;
+  logic signed [   ZW-1:0] z_1;
+  logic                    sat_1;
 
-  assign z_full = nx >>> (exponent - 6'd22);
+  assign z_full = nx >>> (exponent - RECIP_EXP_W'(QuotShift));
 
   always_ff @(posedge clk) begin
-    z_1   <= z_full[33:0];
-    sat_1 <= (z_full[56:33] != {24{z_full[33]}});
+    z_1   <= z_full[ZW-1:0];
+    sat_1 <= (z_full[NUM_W-1:ZW-1] != {(NUM_W - ZW + 1) {z_full[ZW-1]}});
   end
 
-  logic [57:0] zr_3;
-  logic        sat_2;
-  logic        sat_3;
+  logic [ZrW-1:0] zr_3;
+  logic           sat_2;
+  logic           sat_3;
 
   pa_mult #(
-      .A_W     (34),
-      .B_W     (24),
+      .A_W     (ZW),
+      .B_W     (RECIP_W),
       .A_SIGNED(1'b1),
       .B_SIGNED(1'b0)
   ) u_mult_zr (
@@ -82,32 +108,32 @@ module pa_persp_div (
   // ==========================================================================
   // Step 1: coarse quotient, low 12 bits dropped
   // ==========================================================================
-  logic signed [34:0] q0;
-  logic signed [34:0] upper_bound;
-  logic signed [34:0] lower_bound;
-  logic signed [19:0] qh_4;
-  logic               coarse_4;
+  logic signed [Q0W-1:0] q0;
+  logic signed [Q0W-1:0] upper_bound;
+  logic signed [Q0W-1:0] lower_bound;
+  logic signed [QhW-1:0] qh_4;
+  logic                  coarse_4;
 
-  assign q0          = 35'($signed(zr_3) >>> 23);
-  assign upper_bound = $signed({3'b000, n, 19'd0});
-  assign lower_bound = -$signed({4'b0000, n, 18'd0});
+  assign q0          = Q0W'($signed(zr_3) >>> RecipFrac);
+  assign upper_bound = $signed(Q0W'({n, BoundHighLog2'(0)}));
+  assign lower_bound = -$signed(Q0W'({n, BoundLowLog2'(0)}));
 
   always_ff @(posedge clk) begin
-    qh_4     <= q0[31:12];
+    qh_4     <= q0[DIV_QUOT_W-1:CoarseDrop];
     coarse_4 <= sat_3 || (q0 >= upper_bound) || (q0 < lower_bound);
   end
 
   // Only the low bits of the remainder products are exact and needed.
   // verilator lint_off UNUSEDSIGNAL
-  logic [67:0] qhw_6;
+  logic [QhwW-1:0] qhw_6;
   // verilator lint_on UNUSEDSIGNAL
-  logic [19:0] qh_5;
-  logic [19:0] qh_6;
-  logic        coarse_d[5:14];
+  logic [ QhW-1:0] qh_5;
+  logic [ QhW-1:0] qh_6;
+  logic            coarse_d[5:14];
 
   pa_mult #(
-      .A_W     (20),
-      .B_W     (48),
+      .A_W     (QhW),
+      .B_W     (DIV_DEN_W),
       .A_SIGNED(1'b1),
       .B_SIGNED(1'b0)
   ) u_mult_qhw (
@@ -131,16 +157,16 @@ module pa_persp_div (
   // ==========================================================================
   // r0 = 2^12 r0p. Only its low 51 bits are kept, which is exact because
   // |r0p| stays below 2W.
-  logic signed [50:0] r0p_7;
-  logic signed [50:0] r0p_d[8:13];
-  logic signed [19:0] qh_d[7:13];
+  logic signed [R0pW-1:0] r0p_7;
+  logic signed [R0pW-1:0] r0p_d[8:13];
+  logic signed [QhW-1:0] qh_d[7:13];
   // verilator lint_off UNUSEDSIGNAL
-  logic signed [50:0] z1_full;
+  logic signed [R0pW-1:0] z1_full;
   // verilator lint_on UNUSEDSIGNAL
-  logic signed [17:0] z1_8;
+  logic signed [Z1W-1:0] z1_8;
 
   always_ff @(posedge clk) begin
-    r0p_7    <= 51'({nx_d[5], 10'd0}) - 51'(qhw_6);
+    r0p_7    <= R0pW'({nx_d[5], R0Shift'(0)}) - R0pW'(qhw_6);
     qh_d[7]  <= qh_6;
     r0p_d[8] <= r0p_7;
     for (int k = 8; k <= 13; k++) begin
@@ -151,18 +177,18 @@ module pa_persp_div (
     end
   end
 
-  assign z1_full = r0p_7 >>> (exponent_d[6] - 6'd12);
+  assign z1_full = r0p_7 >>> (exponent_d[6] - RECIP_EXP_W'(CoarseDrop));
 
   always_ff @(posedge clk) begin
-    z1_8 <= z1_full[17:0];
+    z1_8 <= z1_full[Z1W-1:0];
   end
 
-  logic [41:0] z1r_10;
-  logic signed [18:0] q1_11;
+  logic        [Z1rW-1:0] z1r_10;
+  logic signed [ Q1W-1:0] q1_11;
 
   pa_mult #(
-      .A_W     (18),
-      .B_W     (24),
+      .A_W     (Z1W),
+      .B_W     (RECIP_W),
       .A_SIGNED(1'b1),
       .B_SIGNED(1'b0)
   ) u_mult_z1r (
@@ -173,18 +199,18 @@ module pa_persp_div (
   );
 
   always_ff @(posedge clk) begin
-    q1_11 <= 19'($signed(z1r_10) >>> 23);
+    q1_11 <= Q1W'($signed(z1r_10) >>> RecipFrac);
   end
 
   // verilator lint_off UNUSEDSIGNAL
-  logic [66:0] q1w_13;
+  logic        [Q1wW-1:0] q1w_13;
   // verilator lint_on UNUSEDSIGNAL
-  logic signed [18:0] q1_12;
-  logic signed [18:0] q1_13;
+  logic signed [ Q1W-1:0] q1_12;
+  logic signed [ Q1W-1:0] q1_13;
 
   pa_mult #(
-      .A_W     (19),
-      .B_W     (48),
+      .A_W     (Q1W),
+      .B_W     (DIV_DEN_W),
       .A_SIGNED(1'b1),
       .B_SIGNED(1'b0)
   ) u_mult_q1w (
@@ -202,39 +228,39 @@ module pa_persp_div (
   // ==========================================================================
   // Final step from the remainder
   // ==========================================================================
-  logic signed [51:0] r1_14;
-  logic signed [32:0] qs_14;
-  logic signed [51:0] w_s;
-  logic signed [51:0] w2_s;
-  logic signed [ 2:0] step;
+  logic signed [  R1W-1:0] r1_14;
+  logic signed [  QsW-1:0] qs_14;
+  logic signed [  R1W-1:0] w_s;
+  logic signed [  R1W-1:0] w2_s;
+  logic signed [StepW-1:0] step;
 
   always_ff @(posedge clk) begin
-    r1_14 <= 52'({r0p_d[13], 12'd0}) - 52'(q1w_13);
-    qs_14 <= 33'({qh_d[13], 12'd0}) + 33'(q1_13);
+    r1_14 <= R1W'({r0p_d[13], CoarseDrop'(0)}) - R1W'(q1w_13);
+    qs_14 <= QsW'({qh_d[13], CoarseDrop'(0)}) + QsW'(q1_13);
   end
 
-  assign w_s  = $signed({4'b0000, w_d[13]});
-  assign w2_s = $signed({3'b000, w_d[13], 1'b0});
+  assign w_s  = $signed(R1W'(w_d[13]));
+  assign w2_s = $signed(R1W'({w_d[13], 1'b0}));
 
   always_comb begin
     if (r1_14 < -w_s) begin
-      step = -3'sd2;
+      step = -StepW'(2);
     end else if (r1_14 < 0) begin
-      step = -3'sd1;
+      step = -StepW'(1);
     end else if (r1_14 >= w2_s) begin
-      step = 3'sd2;
+      step = StepW'(2);
     end else if (r1_14 >= w_s) begin
-      step = 3'sd1;
+      step = StepW'(1);
     end else begin
-      step = 3'sd0;
+      step = '0;
     end
   end
 
   // The step is registered before the add, because the remainder compares
   // and the quotient add do not fit one clock together.
-  logic signed [32:0] qs_15;
-  logic signed [ 2:0] step_15;
-  logic               coarse_15;
+  logic signed [  QsW-1:0] qs_15;
+  logic signed [StepW-1:0] step_15;
+  logic                    coarse_15;
 
   always_ff @(posedge clk) begin
     qs_15     <= qs_14;
@@ -243,7 +269,7 @@ module pa_persp_div (
   end
 
   always_ff @(posedge clk) begin
-    quotient <= 32'(qs_15 + 33'(step_15));
+    quotient <= DIV_QUOT_W'(qs_15 + QsW'(step_15));
     coarse   <= coarse_15;
   end
 

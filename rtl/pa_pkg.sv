@@ -2,7 +2,8 @@
 // pa_pkg.sv : shared widths, fields and records
 // ============================================================================
 
-// Some constants are used only by testbenches or by units that come later.
+// Some constants (BORDER_CLAMP, CH_B, DEBUG_IDS, MAX_TILE_BEATS, TILE_PIX)
+// are read only by testbenches, checkers and formal harnesses.
 // verilator lint_off UNUSEDPARAM
 package pa_pkg;
 
@@ -151,9 +152,6 @@ package pa_pkg;
   } tile_hdr_t;
 
   // Decoded tile as written to the store: plane, row, column
-  localparam int unsigned TILE_PLANE_W = TILE_PIX * CH_W;
-  localparam int unsigned TILE_DATA_W  = NUM_CH * TILE_PLANE_W;
-
   typedef logic [NUM_CH-1:0][TILE_DIM-1:0][TILE_DIM-1:0][CH_W-1:0] tile_data_t;
 
   // ==========================================================================
@@ -167,6 +165,16 @@ package pa_pkg;
   localparam int signed   COORD_MIN   = -65536;
   localparam int signed   COORD_LIMIT = 262144;
   localparam int unsigned W_MIN_LOG2  = 28;
+
+  // Perspective divide: W, the numerators N X and N Y, the quotient
+  // floor(2^22 N X / W) and its quotient by N
+  localparam int unsigned DEN_W       = 49;
+  localparam int unsigned DIV_DEN_W   = DEN_W - 1;
+  localparam int unsigned NUM_W       = 57;
+  localparam int unsigned DIV_QUOT_W  = 32;
+  localparam int unsigned HOM_Q_W     = 29;
+  localparam int unsigned RECIP_W     = 24;
+  localparam int unsigned RECIP_EXP_W = $clog2(DIV_DEN_W);
 
   typedef logic signed [COEF_W-1:0] coef_t;
 
@@ -203,6 +211,15 @@ package pa_pkg;
   localparam int unsigned MESH_ROW_BYTES = MESH_VERTS * MESH_VERT_W / 8;
   localparam int unsigned CELL_W         = 7;
   localparam int unsigned MESH_IDX_W     = 7;
+
+  // Cell area N and the walk records, each quotient and remainder by N. N is
+  // at most 63 x 63, so a remainder fits 12 bits.
+  localparam int unsigned AREA_W         = 13;
+  localparam int unsigned AREA_REM_W     = 12;
+  localparam int unsigned MESH_AXES      = 2 * NUM_CH;
+  localparam int unsigned MESH_Q_W       = 20;
+  localparam int unsigned MESH_REC_Q_W   = 18;
+  localparam int unsigned MESH_REC_W     = MESH_REC_Q_W + AREA_REM_W;
 
   // One vertex: (dx, dy) per channel in 1/64 pixel
   typedef struct packed {
@@ -254,7 +271,6 @@ package pa_pkg;
   // then and the first lines need more than one tile row.
   localparam int unsigned PF_LEAD_W       = 4;
   localparam int unsigned PF_LEAD_DEFAULT = 4;
-  localparam int unsigned PF_MIN_LEAD_PIX = 2048;
 `ifdef PA_REDUCED
   localparam int unsigned PF_CAP          = 48;
   localparam int unsigned PF_CAP_START    = 96;

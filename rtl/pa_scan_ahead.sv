@@ -2,10 +2,6 @@
 // pa_scan_ahead.sv : scan-ahead tile and header prefetch
 // ============================================================================
 
-// The walk uses only the raster size of disp, the mesh, source, border and
-// prefetch fields of cfg, the homographies of the poses, the position of
-// the demand quads and the retire count.
-// verilator lint_off UNUSEDSIGNAL
 module pa_scan_ahead
   import pa_pkg::*;
 (
@@ -30,7 +26,6 @@ module pa_scan_ahead
     output logic            [ CNT_INC_W-1:0] cnt_pf_retry,
     output logic            [ CNT_INC_W-1:0] cnt_pf_retry_lost
 );
-  // verilator lint_on UNUSEDSIGNAL
 
   logic                         live;
   logic                         clear;

@@ -4,21 +4,29 @@
 
 module pa_scan_box_hom
   import pa_pkg::*;
-(
-    input  logic                                  clk,
-    input  logic        [OUT_X_W-1:0]             in_x,
-    input  logic        [OUT_Y_W-1:0]             in_y,
-    input  homography_t                           in_hom,
-    output logic        [        1:0][ 1:0][47:0] out_num,
-    output logic        [        1:0][49:0]       out_den,
-    output logic        [        1:0]             out_low_w
+#(
+    localparam int unsigned NUM_ENDS    = 2,
+    localparam int unsigned NUM_AXES    = 2,
+    localparam int unsigned PROBE_NUM_W = 48,
+    localparam int unsigned PROBE_DEN_W = 50
+) (
+    input  logic                                                         clk,
+    input  logic        [ OUT_X_W-1:0]                                   in_x,
+    input  logic        [ OUT_Y_W-1:0]                                   in_y,
+    input  homography_t                                                  in_hom,
+    output logic        [NUM_ENDS-1:0][   NUM_AXES-1:0][PROBE_NUM_W-1:0] out_num,
+    output logic        [NUM_ENDS-1:0][PROBE_DEN_W-1:0]                  out_den,
+    output logic        [NUM_ENDS-1:0]                                   out_low_w
 );
 
-  localparam int unsigned NumEnds = 2;
-  localparam int unsigned NumAxes = 2;
+  localparam int unsigned NumEnds = NUM_ENDS;
+  localparam int unsigned NumAxes = NUM_AXES;
+  localparam int unsigned XProdW = COEF_W + OUT_X_W;
+  localparam int unsigned YProdW = COEF_W + OUT_Y_W;
+  localparam int unsigned IShift = 16;
 
-  typedef logic signed [47:0] num_t;
-  typedef logic signed [49:0] den_t;
+  typedef logic signed [PROBE_NUM_W-1:0] num_t;
+  typedef logic signed [PROBE_DEN_W-1:0] den_t;
 
   // ==========================================================================
   // Homography at the probe start
@@ -33,12 +41,12 @@ module pa_scan_box_hom
     y_1   <= in_y;
   end
 
-  logic [43:0] ax_3;
-  logic [43:0] by_3;
-  logic [43:0] dx_3;
-  logic [43:0] ey_3;
-  logic [43:0] gx_3;
-  logic [43:0] hy_3;
+  logic [XProdW-1:0] ax_3;
+  logic [YProdW-1:0] by_3;
+  logic [XProdW-1:0] dx_3;
+  logic [YProdW-1:0] ey_3;
+  logic [XProdW-1:0] gx_3;
+  logic [YProdW-1:0] hy_3;
 
   pa_mult #(
       .A_W     (COEF_W),
@@ -128,9 +136,15 @@ module pa_scan_box_hom
   coef_t g_4;
 
   always_ff @(posedge clk) begin
-    x_4 <= 48'($signed(ax_3)) + 48'($signed(by_3)) + 48'(terms[1][4]);
-    y_4 <= 48'($signed(dx_3)) + 48'($signed(ey_3)) + 48'(terms[1][2]);
-    w_4 <= 50'($signed({terms[1][0], 16'd0})) + 50'($signed(gx_3)) + 50'($signed(hy_3));
+    x_4 <= num_t'($signed(ax_3)) + num_t'($signed(by_3)) + num_t'(terms[1][4]);
+    y_4 <= num_t'($signed(dx_3)) + num_t'($signed(ey_3)) + num_t'(terms[1][2]);
+    w_4 <= den_t'($signed(
+        {terms[1][0], IShift'(0)}
+    )) + den_t'($signed(
+        gx_3
+    )) + den_t'($signed(
+        hy_3
+    ));
     a_4 <= terms[1][5];
     d_4 <= terms[1][3];
     g_4 <= terms[1][1];
@@ -148,14 +162,14 @@ module pa_scan_box_hom
     num_5[0][0] <= x_4;
     num_5[0][1] <= y_4;
     den_5[0]    <= w_4;
-    num_5[1][0] <= x_4 + (48'(a_4) <<< 3);
-    num_5[1][1] <= y_4 + (48'(d_4) <<< 3);
-    den_5[1]    <= w_4 + (50'(g_4) <<< 3);
+    num_5[1][0] <= x_4 + (num_t'(a_4) <<< 3);
+    num_5[1][1] <= y_4 + (num_t'(d_4) <<< 3);
+    den_5[1]    <= w_4 + (den_t'(g_4) <<< 3);
   end
 
   always_comb begin
     for (int e = 0; e < NumEnds; e++) begin
-      low_w_5[e] = den_5[e] < $signed(50'(1) << W_MIN_LOG2);
+      low_w_5[e] = den_5[e] < $signed(PROBE_DEN_W'(1) << W_MIN_LOG2);
     end
   end
 

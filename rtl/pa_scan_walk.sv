@@ -2,9 +2,6 @@
 // pa_scan_walk.sv : probe walk ahead of the demand position
 // ============================================================================
 
-// The walk uses only the raster size of disp and the mesh, source, border
-// and prefetch fields of cfg.
-// verilator lint_off UNUSEDSIGNAL
 module pa_scan_walk
   import pa_pkg::*;
 (
@@ -14,12 +11,19 @@ module pa_scan_walk
     input  logic                         abort,
     input  logic                         live,
     input  logic        [   SLICE_W-1:0] slices_latched,
+    // Only the mesh, source, border and prefetch fields of cfg and the active
+    // size of disp are read
+    // verilator lint_off UNUSEDSIGNAL
     input  eye_cfg_t                     cfg,
     input  disp_cfg_t                    disp,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic                         slice_latch,
     input  logic        [   SLICE_W-1:0] latch_slice,
     input  pose_t       [           1:0] pose,
+    // Only the homography of the committed pose is read
+    // verilator lint_off UNUSEDSIGNAL
     input  pose_t                        pose_committed,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic                         pose_commit,
     input  logic        [MESH_IDX_W-1:0] rows_ready,
     input  logic        [MESH_IDX_W-1:0] mesh_release,
@@ -53,7 +57,6 @@ module pa_scan_walk
     output logic        [MESH_IDX_W-1:0] mesh_rd_row,
     output logic        [MESH_IDX_W-1:0] mesh_rd_col
 );
-  // verilator lint_on UNUSEDSIGNAL
 
   localparam int unsigned ProbeCountW = PROBE_W + 1;
   localparam int unsigned PosXW = OUT_X_W + 1;

@@ -1,3 +1,6 @@
+// ============================================================================
+// pa_cache_chk.f : bound checkers and covers of the tile cache
+// ============================================================================
 dv/checkers/pa_tile_dir_chk.sv
 dv/checkers/pa_tile_lookup_chk.sv
 dv/checkers/pa_sample_queue_chk.sv

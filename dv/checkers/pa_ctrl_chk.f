@@ -1,3 +1,6 @@
+// ============================================================================
+// pa_ctrl_chk.f : bound checkers and covers of control and output
+// ============================================================================
 dv/checkers/pa_regs_chk.sv
 dv/checkers/pa_regs_eye_chk.sv
 dv/checkers/pa_frame_ctrl_chk.sv

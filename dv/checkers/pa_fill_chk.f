@@ -1,3 +1,6 @@
+// ============================================================================
+// pa_fill_chk.f : bound checkers and covers of the fill path
+// ============================================================================
 dv/checkers/pa_axi_rd_chk.sv
 dv/checkers/pa_fill_ring_chk.sv
 dv/checkers/pa_hdr_cache_chk.sv

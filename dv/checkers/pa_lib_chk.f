@@ -1,3 +1,6 @@
+// ============================================================================
+// pa_lib_chk.f : bound checkers of the library blocks and reads
+// ============================================================================
 dv/checkers/pa_fifo_chk.sv
 dv/checkers/pa_async_fifo_chk.sv
 dv/checkers/pa_sync_pulse_chk.sv

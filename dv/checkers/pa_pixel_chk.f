@@ -1,3 +1,6 @@
+// ============================================================================
+// pa_pixel_chk.f : bound checkers and covers of the pixel pipeline
+// ============================================================================
 dv/checkers/pa_coord_gen_chk.sv
 dv/checkers/pa_persp_div_chk.sv
 dv/checkers/pa_compositor_chk.sv

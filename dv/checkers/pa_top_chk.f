@@ -1,3 +1,6 @@
+// ============================================================================
+// pa_top_chk.f : bound checkers and covers of the whole engine
+// ============================================================================
 -f dv/checkers/pa_lib_chk.f
 -f dv/checkers/pa_fill_chk.f
 -f dv/checkers/pa_cache_chk.f
