@@ -684,7 +684,9 @@ class Comparer:
         result = prefetch_lead(tables['reads'], frame, first_use, settings, case.output_width,
                                target)
         if result is None:
-            self.report(eye, frame, 'lead', False, 'no tile read of the frame in the read log')
+            # A frame that maps outside the source or whose headers fail reads no tile
+            self.report(eye, frame, 'lead', False if case.lead_min is not None else None,
+                        'no tile read of the frame in the read log')
             return
         count, lead, line, slack = result
         width = case.output_width

@@ -1410,6 +1410,14 @@ module pa_tb_cpu
   bit stream_error_known[EYES];
   bit stream_error_seen[EYES];
   int tile_texel[64][3];
+  int header_frame[EYES];
+  int header_epoch[EYES];
+  longint header_beats_base[EYES];
+  longint header_failed_base[EYES];
+  longint header_flight_base[EYES];
+  bit header_frozen[EYES];
+  bit header_frozen_ok[EYES];
+  bit header_complete_ok[int];
 
   function automatic string case_name();
     string name = case_dir;
@@ -1558,8 +1566,107 @@ module pa_tb_cpu
   endfunction
 
   // ==========================================================================
+  // Header sectors returned in a frame
+  // ==========================================================================
+
+  // Reads of the previous frame can still be offered until the frame start
+  // has crossed into the core, so the count of a frame starts this long after
+  // the display frame start.
+  localparam longint HEADER_BASE_MARGIN_PS = 2 * LATCH_MARGIN_PS;
+
+  // First active line at which the frame of the eye may abort, vact when the
+  // case expects it to run to its end
+  function automatic int abort_line(int eye, int frame);
+    string kind = tb_case.eye[eye].expect_kind.exists(frame) ? tb_case.eye[eye].expect_kind[frame] :
+        "none";
+    int line = (kind == "exact" || kind == "accuracy" || kind == "stream") ? tb_case.vact : 0;
+    foreach (tb_case.eye[eye].toggles[t]) begin
+      if (tb_case.eye[eye].toggles[t].frame == frame && tb_case.eye[eye].toggles[t].line < line)
+        line = tb_case.eye[eye].toggles[t].line;
+    end
+    return line;
+  endfunction
+
+  // A header read in flight at the base, or offered then and accepted later,
+  // may belong to the previous frame. Header reads are one beat, so the
+  // reads in flight are the reads accepted and not yet answered.
+  function automatic bit header_count_ok(int eye);
+    longint beats = pa_tb_mem_pkg::mem_beats[eye][CLIENT_HEADER] - header_beats_base[eye];
+    longint failed = pa_tb_mem_pkg::mem_failed_reads[eye][CLIENT_HEADER] - header_failed_base[eye];
+    return beats - failed - header_flight_base[eye] - 1 > 0;
+  endfunction
+
+  // A header sector read of the frame returned without error before any
+  // abort, so a header cache line holds it as valid
+  function automatic bit header_returned(int eye, int frame);
+    if (header_frame[eye] != frame || header_epoch[eye] != epoch) return 1'b0;
+    return header_frozen[eye] ? header_frozen_ok[eye] : header_count_ok(eye);
+  endfunction
+
+  task automatic header_service(int eye);
+    header_frame[eye] = -1;
+    forever begin
+      @(posedge clk);
+      if (!programmed || !disp_running || disp_frame < 0) continue;
+
+      // Close the previous frame
+      if (disp_frame != header_frame[eye] && header_frame[eye] >= 0) begin
+        if (!header_frozen[eye] && header_epoch[eye] == epoch && header_count_ok(eye))
+          header_complete_ok[frame_key(eye, header_frame[eye])] = 1'b1;
+        header_frozen[eye] = 1'b1;
+        header_frozen_ok[eye] = 1'b0;
+      end
+
+      // Base of the current frame
+      if (disp_frame != header_frame[eye]) begin
+        longint start_ps = frame_start_time(disp_frame);
+        if (start_ps < 0 || now_ps() < start_ps + HEADER_BASE_MARGIN_PS) continue;
+        header_frame[eye] = disp_frame;
+        header_epoch[eye] = epoch;
+        header_beats_base[eye] = pa_tb_mem_pkg::mem_beats[eye][CLIENT_HEADER];
+        header_failed_base[eye] = pa_tb_mem_pkg::mem_failed_reads[eye][CLIENT_HEADER];
+        header_flight_base[eye] = pa_tb_mem_pkg::mem_reads[eye][CLIENT_HEADER] -
+            pa_tb_mem_pkg::mem_beats[eye][CLIENT_HEADER];
+        header_frozen[eye] = 1'b0;
+        continue;
+      end
+
+      // Answers after a possible abort are dropped, so the count stops there
+      if (!header_frozen[eye] && active_line() >= abort_line(eye, disp_frame)) begin
+        header_frozen_ok[eye] = header_count_ok(eye);
+        header_frozen[eye] = 1'b1;
+      end
+    end
+  endtask
+
+  // Some frame since the last clear that ran to its end without an expected
+  // abort had a header sector returned, so a demand lookup took place
+  function automatic bit lookups_expected(int eye, int frame);
+    foreach (frame_start_ps[f]) begin
+      if (f > frame || frame_start_ps[f] <= clear_ps[eye]) continue;
+      if (eye_idle.exists(frame_key(eye, f)) || abort_line(eye, f) < tb_case.vact) continue;
+      if (f == frame ? header_returned(eye, f) : header_complete_ok.exists(frame_key(eye, f)))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // ==========================================================================
   // Debug window
   // ==========================================================================
+
+  // A check started in a frame can outlast it, and a debug result then
+  // belongs to that frame or a later one, up to the current display frame
+  function automatic int frame_since(int frame);
+    return disp_frame > frame ? disp_frame : frame;
+  endfunction
+
+  function automatic int sector_fail_frames(int eye, longint address, int first, int last);
+    int count = 0;
+    for (int f = first; f <= last; f++)
+    count += int'(pa_tb_mem_pkg::mem_range_fails(eye, address, address + 32, f));
+    return count;
+  endfunction
 
   task automatic debug_read(int eye, int target, longint address, output bit [255:0] data,
                             output bit err, output bit ok);
@@ -1630,15 +1737,30 @@ module pa_tb_cpu
         addresses.push_back(range.lo & ~longint'(31));
     end
 
+    // The memory model answers with the error ranges of the display frame in
+    // which it accepts the address, which may be any frame the read spans
     foreach (addresses[i]) begin
-      int injected = pa_tb_mem_pkg::mem_injected(eye, addresses[i], frame);
+      int first = disp_frame < 0 ? 0 : disp_frame;
+      int last;
+      int injected;
+      bit allowed = 1'b0;
       debug_read(eye, DBG_MEMORY, addresses[i], data, err, ok);
       if (!ok) return;
-      if (err != (injected != 0))
+      last = disp_frame < 0 ? 0 : disp_frame;
+      injected = pa_tb_mem_pkg::mem_injected(eye, addresses[i], first);
+      for (int f = first; f <= last; f++) begin
+        int answer = pa_tb_mem_pkg::mem_injected(eye, addresses[i], f);
+        if (err == (answer != 0)) begin
+          allowed = 1'b1;
+          injected = answer;
+        end
+      end
+      if (!allowed)
         tb_error($sformatf(
-                 "eye %0d debug MEMORY read of %h: ERR %0b, memory answered %s",
+                 "eye %0d debug MEMORY read of %h in frame %0d: ERR %0b, memory answered %s",
                  eye,
                  addresses[i],
+                 first,
                  err,
                  injected == 2 ? "DECERR" : injected == 1 ? "SLVERR" : "OKAY"
                  ));
@@ -1667,18 +1789,22 @@ module pa_tb_cpu
     int tiles_per_row = source_width(eye) / 8;
     int tile_rows = source_height(eye) / 8;
     int states[4] = '{0, 0, 0, 0};
+    int texel[64][3];
     ok = 1'b1;
 
     for (int attempt = 0; attempt < SLOT_TRIES && compared < STORE_SLOTS; attempt++) begin
       int slot = int'(rng.range(0, SLOTS - 1));
       int state, tx, ty;
-      bit error_tile;
+      int last;
+      bit error_any = 1'b0;
+      bit clean_any = 1'b0;
       bit mismatch = 1'b0;
       string first_wrong = "";
 
       debug_read(eye, DBG_DIRECTORY, longint'(slot), data, err, ok);
       if (!ok) return;
       if (err) tb_error($sformatf("eye %0d debug DIRECTORY read of slot %0d set ERR", eye, slot));
+      last = frame_since(frame);
       state = int'(data[1:0]);
       tx = int'(data[10:2]);
       ty = int'(data[19:11]);
@@ -1700,9 +1826,17 @@ module pa_tb_cpu
       end
       if (state == SLOT_PENDING) continue;
 
-      error_tile = decode_tile(eye, tx, ty, frame);
+      // Other checks decode tiles into tile_texel while this one waits on its
+      // debug reads, so the tile is copied at once
+      for (int f = frame; f <= last; f++) begin
+        if (decode_tile(eye, tx, ty, f)) error_any = 1'b1;
+        else begin
+          clean_any = 1'b1;
+          texel = tile_texel;
+        end
+      end
       if (state == SLOT_ERROR) begin
-        if (!error_tile)
+        if (!error_any)
           tb_error($sformatf(
                    "eye %0d frame %0d slot %0d holds tile (%0d, %0d) as an error tile, memory decodes it",
                    eye,
@@ -1713,7 +1847,7 @@ module pa_tb_cpu
                    ));
         continue;
       end
-      if (error_tile) begin
+      if (!clean_any) begin
         tb_error($sformatf(
                  "eye %0d frame %0d slot %0d holds tile (%0d, %0d) as valid, expected an error tile",
                  eye,
@@ -1732,7 +1866,7 @@ module pa_tb_cpu
           if (!ok) return;
           for (int r = 0; r < 2; r++) begin
             for (int c = 0; c < 8; c++) begin
-              int expected = tile_texel[8*(2*pair+r)+c][plane];
+              int expected = texel[8*(2*pair+r)+c][plane];
               int got = int'(again[10*(8*r+c)+:10]);
               if (got != expected && !mismatch) begin
                 mismatch = 1'b1;
@@ -1793,10 +1927,13 @@ module pa_tb_cpu
     longint hdr = reg_address(eye, 'h018, 5);
     int sectors_per_row = (source_width(eye) / 8 + 7) / 8;
     int sector_rows = (source_height(eye) / 8 + 3) / 4;
+    int scan_frame = frame_since(frame);
+    bit returned = header_returned(eye, scan_frame);
+    bit ended = 1'b0;
     ok = 1'b1;
 
     for (int line = 0; line < HDR_LINES; line++) begin
-      int state, column, row;
+      int state, column, row, last;
       longint address;
       string name;
       debug_read(eye, DBG_HDR_CACHE, longint'(line | 'h80), status, err, ok);
@@ -1806,6 +1943,11 @@ module pa_tb_cpu
       if (ok) debug_read(eye, DBG_HDR_CACHE, longint'(line | 'h80), again, err, ok);
       if (!ok) return;
       failed += int'(err);
+
+      // The next frame start empties the cache, so a valid line is expected
+      // only of a scan within one frame
+      last = frame_since(frame);
+      if (last != scan_frame) ended = 1'b1;
       if (again[22:0] != status[22:0]) begin
         changed++;
         continue;
@@ -1830,11 +1972,11 @@ module pa_tb_cpu
       if (state != 2) begin
         if (data != '0)
           tb_error($sformatf("%s in state %0d returns nonzero data %h", name, state, data[63:0]));
-        if (state == 3 && !pa_tb_mem_pkg::mem_range_fails(eye, address, address + 32, frame))
+        if (state == 3 && sector_fail_frames(eye, address, frame, last) == 0)
           tb_error($sformatf("%s is bad, but sector %h reads without error", name, address));
         continue;
       end
-      if (pa_tb_mem_pkg::mem_range_fails(eye, address, address + 32, frame))
+      if (sector_fail_frames(eye, address, frame, last) == last - frame + 1)
         tb_error($sformatf("%s is valid, but the read of sector %h fails", name, address));
       else if (data != pa_tb_mem_pkg::mem_word(eye, address))
         tb_error($sformatf(
@@ -1848,13 +1990,19 @@ module pa_tb_cpu
                  ));
     end
     $fwrite(checks_fd[eye],
-            "%0d debug header lines invalid %0d pending %0d valid %0d bad %0d changed %0d err %0d\n",
-            frame, states[0], states[1], states[2], states[3], changed, failed);
+            "%0d debug header lines invalid %0d pending %0d valid %0d bad %0d changed %0d err %0d scanned in frame %0d returned %0b%s\n",
+            frame, states[0], states[1], states[2], states[3], changed, failed, scan_frame,
+            returned, ended ? " frame ended during the scan" : "");
     if (failed > 0)
       tb_error($sformatf(
                "eye %0d frame %0d: %0d HDR_CACHE reads completed with ERR", eye, frame, failed));
-    if (states[2] == 0)
-      tb_error($sformatf("eye %0d frame %0d: no HDR_CACHE line is valid", eye, frame));
+    if (states[2] == 0 && returned && !ended)
+      tb_error($sformatf(
+               "eye %0d frame %0d: no HDR_CACHE line is valid after a header sector of frame %0d returned",
+               eye,
+               frame,
+               scan_frame
+               ));
   endtask
 
   task automatic debug_service();
@@ -2123,8 +2271,8 @@ module pa_tb_cpu
     expect_range(eye, frame, CNT_PF_LATE, value[CNT_PF_LATE], 0,
                  value[CNT_LOOKUPS] - value[CNT_MISSES], "at most LOOKUPS - MISSES");
     expect_range(eye, frame, CNT_LOOKUPS, value[CNT_LOOKUPS],
-                 value[CNT_QUADS_OUT] > 0 ? 1 : 0, 48 * (quads_high + frame_quads),
-                 "at most 48 per quad");
+                 value[CNT_QUADS_OUT] > 0 && lookups_expected(eye, frame) ? 1 : 0,
+                 48 * (quads_high + frame_quads), "at most 48 per quad");
     expect_range(eye, frame, CNT_LOOKUP_STALLS, value[CNT_LOOKUP_STALLS], 0, clocks,
                  "at most the core clocks");
     expect_range(eye, frame, CNT_TICKET_WAITS, value[CNT_TICKET_WAITS], 0, clocks,
@@ -2356,11 +2504,13 @@ module pa_tb_cpu
         name_starts(case_name(), "layer_") || name_starts(case_name(), "restart_") ||
         name_starts(case_name(), "source_") || name_starts(case_name(), "address_") ||
         name_starts(case_name(), "axi_") || name_starts(case_name(), "prefetch_") ||
-        name_starts(case_name(), "irq_");
+        name_starts(case_name(), "irq_") || name_starts(case_name(), "random_");
     clear_test = name_starts(case_name(), "counters_");
     if (checks_on) begin
       tb_note("counter, interrupt and debug checks enabled");
       fork
+        header_service(0);
+        header_service(1);
         counter_service();
         debug_service();
         blank_service();
