@@ -57,9 +57,9 @@ K-6   Set occupancy above the ways                 make occupancy fails: up to 1
 K-7   Layout of most units and the gate-level      make synth of the full-size split RTL
       window case                                  passed with no negative slack (one eye and
                                                    the shared units apart, the whole top not
-                                                   synthesized). make pnr has laid out 20 of
+                                                   synthesized). make pnr has laid out 21 of
                                                    the 61 unit wrappers with the current
-                                                   constraints, every one clean, and 41 have
+                                                   constraints, every one clean, and 40 have
                                                    no layout. Most of them were never reached,
                                                    because each layout takes 20 minutes to
                                                    three hours on this machine beside other

@@ -412,9 +412,9 @@ A top-level case is a file of dv/tests/cases, run by dv/top/run_case.sh on
 the model of pa_lsr_top. In every case the CPU model checks the slice
 latches of each frame, the COMMIT readback and the underflow counters and
 interrupt that the expectation asks for. In the cases whose names begin with
-counters, err, soak, resetl, layer, restart, source, address, axi, prefetch
-and irq it also checks every counter, the interrupt status and the debug
-reads against the memory model and its own counts. The reference model then
+counters, err, soak, resetl, layer, restart, source, address, axi, prefetch,
+irq and random it also checks every counter, the interrupt status and the
+debug reads against the memory model and its own counts. The reference model then
 checks each frame of each eye by the expectation that the case states. The
 expectations are listed in the following table.
 

@@ -151,7 +151,7 @@ The results are listed in the following table.
 | Output FIFO entry whose 2-bit frame number has come round, 256 or more quads queued across four quick display restarts | the frame underflows at its first quad, the next frames stream clean | as specified | unit-out_fifo |
 | Reduced build (PA_REDUCED), 256 x 256 window at 64 of 65 clocks, PREFETCH.LEAD 8, roll 8 and -8 at scale 0.8 and 1.3 on raw tiles, roll -7 and 4 on mixed tiles, two frames | every frame bit-exact, no underflow, counters and debug reads as expected | no underflow | top-counters_reduced |
 | Reduced window case with every RAM wrapper above 4,096 bits built from its SRAM macros | every frame bit-exact, no underflow, counters and debug reads as expected | no underflow | top-counters_macro |
-| Nine constrained-random cases (sizes, sources, poses, lens meshes, layers, shadow writes, AXI latency and reordering, errors, toggles, restarts) inside the specified envelope | every frame as the model expects | as specified | top-random_3 to top-random_25 |
+| Nine constrained-random cases (sizes, sources, poses, lens meshes, layers, shadow writes, AXI latency and reordering, errors, toggles, restarts) inside the specified envelope | every frame as the model expects, counters, interrupt status and debug reads as the memory model and the testbench count | as specified | top-random_3 to top-random_25 |
 | Reference model against SciPy map_coordinates (order 1) | 100.0 % identical on 24 random 64 x 64 homographies | within 1 LSB | model-selftest |
 | Cache protocol models (pipeline model with 2 queued quads) | no error, 649,118 and 3,724,963 states | no error | make model |
 | Line and branch points of rtl/ over make test, and the cover points of the test plan | 100.0 % of lines (1,436 of 1,436), 99.8 % of branches (1,074 of 1,076), 93 of 93 cover points hit | 90 %, 90 %, every point | make coverage |
@@ -221,7 +221,7 @@ the directory and the tile store at the reduced build. The units are listed
 in the following table, largest first, with the cell count after layout or,
 where no layout has run, from the flow's synthesis step.
 
-20 of the 61 units have been laid out with the current constraints,
+21 of the 61 units have been laid out with the current constraints,
 and every one of them passed, with every net routed, no DRC violation and no
 negative slack. The other units have no layout (known issues K-7). Each
 layout took 20 to 95 minutes below 10,000 cells on this 8-core machine while
@@ -271,7 +271,7 @@ from the one row that says otherwise.
 | pa_tile_dir_read_flat | read stage of the directory, reduced build | 4,588 | Not run |
 | pa_recip_flat | one reciprocal | 4,522 | Not run |
 | pa_bilinear_flat | one bilinear filter of the sampler | 4,212 | Not run |
-| pa_sample_issue_flat | issue stage of the sampler | 4,185 | Stopped in detailed route to free the machine, so it has no result |
+| pa_sample_issue_flat | issue stage of the sampler | 5,155 | 694.8 um2, 5,619 nets routed and 0 unrouted, 0 DRC violations; setup +319.4 / +830.2 ps, hold +104.1 / +51.5 ps (WC / BC) |
 | pa_axi_rd_flat | whole | 3,959 | Not run |
 | pa_scan_walk_flat | walk of the scan-ahead generator | 3,930 | Stopped at pin placement, because its 2,008 port bits did not fit the edge of a 40 % die. The larger die that it now has has not run |
 | pa_tile_match_flat | one match lane of the lookup | 3,868 | Not run |
