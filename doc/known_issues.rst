@@ -302,4 +302,18 @@ K-26  Crossings and repeated code outside shared   The output FIFO's count of su
                                                    pa_async_fifo, once in pa_out_fifo), and
                                                    the macro table is written twice (pa_ram_sp
                                                    and pa_ram_dc)
+K-27  Testbench rules that can be weaker or fail   The top-level testbench requires at least
+      by chance                                    one EXOKAY answer per client when a case
+                                                   asks for EXOKAY beats, which can fail by
+                                                   chance when the share is below 100 % and a
+                                                   client has few error-free beats, and always
+                                                   fails when every beat of a client hit an
+                                                   error range. No case of the repository
+                                                   meets either condition. The debug checks of
+                                                   the second eye often start after their
+                                                   frame has ended, and their header scan then
+                                                   checks every line but no longer requires a
+                                                   valid one. The shortest random case
+                                                   (top-random_15) ends before its debug check
+                                                   starts
 ===== ============================================ ===========================================
