@@ -320,11 +320,11 @@ The folders are listed in the following table.
 | Folder | Contents |
 |---|---|
 | rtl/ | SystemVerilog RTL, one module per file, with .f file lists |
-| dv/ | checkers, unit testbenches, top-level testbench, reference model, Murphi models, test cases |
+| dv/ | checkers, unit testbenches, top-level testbench and its random case generator, reference model, Murphi models, test cases, gate-level testbenches |
 | doc/ | specification (interface.rst), design review, known issues |
 | syn/ | elaboration script, macro stubs, synthesis configuration, constraints and timing script |
 | sw/ | C register header |
-| scripts/ | test runner, mutant scripts, set-occupancy check, table generator |
+| scripts/ | test runner, mutant scripts, set-occupancy check, table generator, layout and gate-level runners, cell UDP generator |
 
 ## Running
 
@@ -339,8 +339,9 @@ make lint test coverage mutants
 Elaboration runs beside the other targets because it takes a few minutes on
 one core and shares nothing with them. Every Verilator build goes through
 ccache when it is installed. `make test` builds the top-level model once as
-its own step, and the reduced model (PA_REDUCED) beside it for one window
-case, runs unit tests meanwhile and then starts the longest tests first. Top-level cases that need no full frame run a 256-line window or one
+its own step, and beside it the reduced model (PA_REDUCED) and the reduced
+model with its RAMs built from SRAM macros for three window cases, runs unit
+tests meanwhile and then starts the longest tests first. Top-level cases that need no full frame run a 256-line window or one
 or two frames, and each says why in its file. `make test` prints the elapsed
 and CPU seconds of every test at the end and writes them to
 build/test/times.tsv. The test models carry line, branch and cover-point
