@@ -184,17 +184,18 @@ K-17  Formal proofs at reduced sizes or by         make formal proves the output
                                                    fails make formal
 K-18  CI time above its aim                        CI's own run of the test command on the
                                                    tree before the unit split passed in 1,603
+                                                   s, and on a later tree of 73 tests in 1,773
                                                    s. From a clean clone pinned to 2 cores of
                                                    a machine that also ran a synthesis and a
                                                    layout, an earlier tree of 61 tests passed
                                                    in 4,407 s (make test 3,370 s wall, make
                                                    mutants 954 s), within the 90 minutes
                                                    allowed but above the 30 minutes that CI
-                                                   aims at. The current tree has 73 tests. On
-                                                   8 cores of a machine that also ran layouts,
-                                                   a gate-level simulation and other builds,
-                                                   its make test took 2,315 s wall (about
-                                                   12,600 CPU seconds of tests)
+                                                   aims at. The current tree has 85 tests.
+                                                   From a clean clone on 8 cores its .ci/run
+                                                   passed in 2,160 s, with make test 1,626 s
+                                                   wall and 10,580 CPU seconds of tests, so 2
+                                                   cores would take well over 30 minutes
 K-19  Output FIFO entry shown after rapid display  A DISP_EN restart sooner than 300 display
       restarts                                     clocks after the previous frame start can
                                                    bring the 2-bit number of an entry still

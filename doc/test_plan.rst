@@ -869,13 +869,12 @@ rows.
 7.1 Line and branch coverage
 ----------------------------
 
-``make coverage`` after a full ``make test`` of 73 tests from a clean clone
-of tree 06b440c (72 passed, and unit-cache_rate failed as listed in the
-known issues and still wrote its data) read 69 data files. It reported
-100.0 % of the line points (1,436 of 1,436) and 99.8 % of the branch points
-(1,074 of 1,076) of rtl/ after the exclusions of dv/coverage/exclusions.txt.
-Since that tree the RTL and every test but the unit-regs testbench are
-unchanged.
+``make coverage`` after a full ``make test`` of 85 tests from a clean clone
+of tree 3cb5dd0 (84 passed, and unit-cache_rate failed as listed in the
+known issues and still wrote its data) read 80 data files. It reported
+100.0 % of the line points (1,438 of 1,438) and 99.8 % of the branch points
+(1,078 of 1,080) of rtl/ after the exclusions of dv/coverage/exclusions.txt.
+Since that tree only documents have changed.
 
 The files below 100 % are listed in the following table.
 
@@ -896,6 +895,6 @@ hit counts and the tests that hit each point are printed by
 7.3 Mutants
 -----------
 
-``make mutants`` on tree 06b440c, run apart from CI on 8 jobs, killed 34 of
-the 36 rows and took 905 s. The two waived rows are the only ones not
+``make mutants`` in a clean-clone CI run of tree 3cb5dd0 on 8 jobs killed
+34 of the 36 rows and took 481 s. The two waived rows are the only ones not
 killed.

@@ -154,7 +154,7 @@ The results are listed in the following table.
 | Nine constrained-random cases (sizes, sources, poses, lens meshes, layers, shadow writes, AXI latency and reordering, errors, toggles, restarts) inside the specified envelope | every frame as the model expects, counters, interrupt status and debug reads as the memory model and the testbench count | as specified | top-random_3 to top-random_25 |
 | Reference model against SciPy map_coordinates (order 1) | 100.0 % identical on 24 random 64 x 64 homographies | within 1 LSB | model-selftest |
 | Cache protocol models (pipeline model with 2 queued quads) | no error, 649,118 and 3,724,963 states | no error | make model |
-| Line and branch points of rtl/ over make test, and the cover points of the test plan | 100.0 % of lines (1,436 of 1,436), 99.8 % of branches (1,074 of 1,076), 93 of 93 cover points hit | 90 %, 90 %, every point | make coverage |
+| Line and branch points of rtl/ over make test, and the cover points of the test plan | 100.0 % of lines (1,438 of 1,438), 99.8 % of branches (1,078 of 1,080), 93 of 93 cover points hit | 90 %, 90 %, every point | make coverage |
 | Output FIFO never delivers an entry of another frame after it resynchronizes (4 entries, both resets at any time) | proved unbounded for the 2-bit frame number (abc pdr); the wrap of the number by the argument of the specification (section 12), unit-out_fifo and the checker in simulation | proof | make formal |
 | Every issued tile read returns exactly once, tickets complete once and in order (ring of 3, tile IDs 0 to 2, any AXI order across IDs) | proved unbounded (abc pdr) | proof | make formal |
 | No tile, header, mesh or debug ID is issued while a read on it is outstanding, whatever tags the clients present (every ID pool at full size) | proved unbounded (abc pdr) | proof | make formal |
@@ -162,7 +162,7 @@ The results are listed in the following table.
 | No layer tag has more than 16 reads in flight (layer fetch with the read engine, full size) | proved unbounded (k-induction); 16 reads on one tag reached by the cover task | proof | make formal |
 | Directory never chooses a pinned, held or pending way as victim (one half, 2 sets of 8 ways) | proved unbounded (k-induction with three invariants) | proof | make formal |
 | Time of each proof in a clean-clone CI run pinned to 2 cores beside make test | 97 s or less (out_fifo 97 s, fill_busy 85 s, tile_dir_reach 71 s, tile_dir 41 s), against a limit of 420 s | a third of the limit | make formal |
-| Time of each proof in a clean-clone CI run on 8 cores of a loaded machine, with the layer proof and the unbounded sample bound (tree 06b440c) | 307 s wall or less (layer_reach 307 s wall and 29 s of process time, sample_bound 214 s and 28 s, out_fifo 199 s and 62 s), against a limit of 420 s | a third of the limit | make formal |
+| Time of each proof in a clean-clone CI run on 8 cores beside make test (tree 3cb5dd0) | 96 s wall or less (out_fifo 96 s, layer_reach 87 s, sample_reach 82 s, sample_bound 81 s), against a limit of 420 s | a third of the limit | make formal |
 | Live tiles per 8-way set over roll -10 to +10, scale 0.8 to 1.3, identity mesh | 10 | 8 ways | make occupancy (fails) |
 | Full size, three frames, both eyes, all raw, steady head motion, roll 0, +10 and -10 with scale 0.8 (eye 0) and 1.3 (eye 1), PREFETCH.LEAD 4 | no underflow in any frame; amplification per frame 1.004 / 1.005 at roll 0, 1.011 to 1.013 / 1.007 at +10, 1.046 to 1.051 / 1.007 at -10 (eye 0 / eye 1); smallest lead 2.13 lines (6,543 pixels) | no underflow, at most 1.15 | make release (release_roll0, release_roll_plus10, release_roll_minus10) |
 | Full-width band of 512 lines at roll -10 and +10, scale 0.8, two frames, tree before the prefetch retry | no underflow; amplification 1.069 (eye 0), 1.015 (eye 1) | at most 1.15 | make release (release_band) |
@@ -364,6 +364,7 @@ The CI times are listed in the following table.
 | .ci/run from a clean clone pinned to 2 cores, all six checks, with a synthesis, a layout and at its end a second CI run on the same machine | 4,407 s (make test 3,370 s wall and 6,062 CPU seconds, 60 passed and 1 known failing; make coverage and make formal passed, no proof above 97 s; make mutants 954 s) | 303bf04 |
 | .ci/run from a clean clone on 8 cores with a second make test beside it | 2,498 s (make test 2,087 s wall, 60 passed and 1 known failing, beside a second make test of 2,078 s; make coverage and make formal passed, no proof above 117 s; make mutants 376 s) | 445f979 |
 | .ci/run from a clean clone on 8 cores beside layouts, a gate-level simulation and other builds | make test 2,431 s wall (73 tests, 72 passed and 1 known failing); make elab and make formal passed, longest proof 307 s wall and 62 s of process time; make coverage failed on two proof reach points that the test plan listed with the simulation cover points, and passed on the same data once they were listed apart; make mutants, run apart on the same tree, killed 34 and waived 2 in 905 s | 06b440c |
+| .ci/run from a clean clone on 8 cores, with only a stopped layout beside it | 2,160 s (make test 1,626 s wall and 10,580 CPU seconds, 85 tests, 84 passed and 1 known failing; make elab, make formal and make coverage passed, longest proof 96 s; make mutants killed 34 and waived 2 in 481 s) | 3cb5dd0 |
 
 `make model` runs the Murphi models of the tile cache protocol,
 `make occupancy` the set-occupancy check, `make content` regenerates the
