@@ -48,6 +48,11 @@ endif
 ifneq ($(filter $(PA_PNR_UNIT),pa_dbg_route_flat pa_tile_dir_write_flat),)
   PA_PNR_UTILIZATION ?= 12
 endif
+# The row extract of the decoder has 2,540 port bits, which overflow the 2,412
+# edge slots of its 40 % die.
+ifeq ($(PA_PNR_UNIT),pa_decomp_row_flat)
+  PA_PNR_UTILIZATION ?= 14
+endif
 PA_PNR_UTILIZATION ?= 40
 
 export CORE_UTILIZATION = $(PA_PNR_UTILIZATION)
