@@ -2,7 +2,9 @@
 // pa_ram_dc.sv : dual-clock 1R1W RAM wrapper
 // ============================================================================
 
-module pa_ram_dc #(
+module pa_ram_dc
+  import pa_ram_pkg::*;
+#(
     parameter int unsigned DEPTH = 512,
     parameter int unsigned WIDTH = 122
 ) (
@@ -16,54 +18,7 @@ module pa_ram_dc #(
     output logic [        WIDTH-1:0] rdata
 );
 
-`ifdef SYNTHESIS
-  localparam int unsigned FlopLimit = 4096;
-  localparam bit UseMacro = DEPTH * WIDTH > FlopLimit;
-`else
-  localparam bit UseMacro = 1'b0;
-`endif
-
-  // ==========================================================================
-  // Macro table
-  // ==========================================================================
-  // Footprints are in units of 10 nm. Every instance is charged a 2 um halo
-  // on each side plus a fixed 400 um2, so that a wide array is not split
-  // into dozens of small macros to save a few bits.
-  typedef struct packed {
-    int unsigned depth;
-    int unsigned width;
-    int unsigned size_x;
-    int unsigned size_y;
-  } shape_t;
-
-  localparam int unsigned MacroCount = 3;
-  localparam longint unsigned Halo = 400;
-  localparam longint unsigned Overhead = 4_000_000;
-
-  function automatic shape_t macro_shape(int unsigned index);
-    case (index)
-      0: return '{128, 64, 836, 3360};  // fakeregfile_128x64
-      1: return '{64, 64, 836, 2800};  // fakeregfile_64x64
-      default: return '{32, 46, 608, 1680};  // fakeregfile_32x46
-    endcase
-  endfunction
-
-  function automatic int unsigned pick_macro();
-    longint unsigned best_cost = 0;
-    int unsigned     best = 0;
-    for (int unsigned m = 0; m < MacroCount; m++) begin
-      shape_t          shape = macro_shape(m);
-      int unsigned     rows = (DEPTH + shape.depth - 1) / shape.depth;
-      int unsigned     cols = (WIDTH + shape.width - 1) / shape.width;
-      longint unsigned area = (64'(shape.size_x) + Halo) * (64'(shape.size_y) + Halo);
-      longint unsigned cost = 64'(rows) * 64'(cols) * (area + Overhead);
-      if (m == 0 || cost < best_cost) begin
-        best_cost = cost;
-        best      = m;
-      end
-    end
-    return best;
-  endfunction
+  localparam bit UseMacro = macro_needed(DEPTH, WIDTH);
 
   // ==========================================================================
   // Flop array
@@ -87,63 +42,64 @@ module pa_ram_dc #(
     // Macro tiling
     // ========================================================================
   end else begin : g_macro
-    localparam int unsigned Macro = pick_macro();
-    localparam shape_t Shape = macro_shape(Macro);
-    localparam int unsigned TileDepth = Shape.depth;
-    localparam int unsigned TileWidth = Shape.width;
-    localparam int unsigned TileAddrWidth = $clog2(TileDepth);
-    localparam int unsigned Rows = (DEPTH + TileDepth - 1) / TileDepth;
-    localparam int unsigned Cols = (WIDTH + TileWidth - 1) / TileWidth;
-    localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
-    localparam int unsigned WideAddrWidth = RowWidth + TileAddrWidth;
+    localparam macro_tiling_t Tiling = macro_tiling(DEPTH, WIDTH, MACRO_RF);
+    localparam int unsigned RowBits = Tiling.cols * Tiling.tile_width;
+    localparam int unsigned WideAddrWidth = Tiling.row_width + Tiling.tile_addr_width;
 
-    logic [ WideAddrWidth-1:0] waddr_wide;
-    logic [ WideAddrWidth-1:0] raddr_wide;
-    logic [Cols*TileWidth-1:0] wdata_wide;
-    logic [Cols*TileWidth-1:0] row_rdata    [Rows];
-    logic [      RowWidth-1:0] read_row;
-    logic                      read_pending;
-    logic [         WIDTH-1:0] rdata_hold;
+    logic [         WideAddrWidth-1:0] waddr_wide;
+    logic [         WideAddrWidth-1:0] raddr_wide;
+    logic [Tiling.tile_addr_width-1:0] tile_waddr;
+    logic [Tiling.tile_addr_width-1:0] tile_raddr;
+    logic [      Tiling.row_width-1:0] write_row;
+    logic [      Tiling.row_width-1:0] read_row;
+    logic [               RowBits-1:0] wdata_wide;
+    logic [               RowBits-1:0] row_rdata  [Tiling.rows];
 
     assign waddr_wide = WideAddrWidth'(waddr);
     assign raddr_wide = WideAddrWidth'(raddr);
-    assign wdata_wide = (Cols * TileWidth)'(wdata);
+    assign tile_waddr = waddr_wide[Tiling.tile_addr_width-1:0];
+    assign tile_raddr = raddr_wide[Tiling.tile_addr_width-1:0];
+    assign write_row  = waddr_wide[WideAddrWidth-1-:Tiling.row_width];
+    assign read_row   = raddr_wide[WideAddrWidth-1-:Tiling.row_width];
+    assign wdata_wide = RowBits'(wdata);
 
-    for (genvar r = 0; r < Rows; r++) begin : g_row
+    for (genvar r = 0; r < Tiling.rows; r++) begin : g_row
       logic row_we;
       logic row_re;
 
-      assign row_we = we && (waddr_wide[WideAddrWidth-1-:RowWidth] == RowWidth'(r));
-      assign row_re = re && (raddr_wide[WideAddrWidth-1-:RowWidth] == RowWidth'(r));
+      assign row_we = we && (write_row == Tiling.row_width'(r));
+      assign row_re = re && (read_row == Tiling.row_width'(r));
 
-      for (genvar c = 0; c < Cols; c++) begin : g_col
-        logic [TileWidth-1:0] tile_rdata;
+      for (genvar c = 0; c < Tiling.cols; c++) begin : g_col
+        logic [Tiling.tile_width-1:0] tile_wdata;
+        logic [Tiling.tile_width-1:0] tile_rdata;
 
-        assign row_rdata[r][c*TileWidth+:TileWidth] = tile_rdata;
+        assign tile_wdata = wdata_wide[c*Tiling.tile_width+:Tiling.tile_width];
+        assign row_rdata[r][c*Tiling.tile_width+:Tiling.tile_width] = tile_rdata;
 
-        case (Macro)
-          0: begin : g_128x64
+        case (Tiling.macro)
+          FAKEREGFILE_128X64: begin : g_128x64
             fakeregfile_128x64 u_macro (
                 .rdata_out(tile_rdata),
-                .raddr_in (raddr_wide[TileAddrWidth-1:0]),
+                .raddr_in (tile_raddr),
                 .ren_in   (row_re),
-                .wdata_in (wdata_wide[c*TileWidth+:TileWidth]),
-                .waddr_in (waddr_wide[TileAddrWidth-1:0]),
+                .wdata_in (tile_wdata),
+                .waddr_in (tile_waddr),
                 .wen_in   (row_we),
-                .wmask_in ({TileWidth{1'b1}}),
+                .wmask_in ({Tiling.tile_width{1'b1}}),
                 .rclk     (rclk),
                 .wclk     (wclk)
             );
           end
-          1: begin : g_64x64
+          FAKEREGFILE_64X64: begin : g_64x64
             fakeregfile_64x64 u_macro (
                 .rdata_out(tile_rdata),
-                .raddr_in (raddr_wide[TileAddrWidth-1:0]),
+                .raddr_in (tile_raddr),
                 .ren_in   (row_re),
-                .wdata_in (wdata_wide[c*TileWidth+:TileWidth]),
-                .waddr_in (waddr_wide[TileAddrWidth-1:0]),
+                .wdata_in (tile_wdata),
+                .waddr_in (tile_waddr),
                 .wen_in   (row_we),
-                .wmask_in ({TileWidth{1'b1}}),
+                .wmask_in ({Tiling.tile_width{1'b1}}),
                 .rclk     (rclk),
                 .wclk     (wclk)
             );
@@ -152,12 +108,12 @@ module pa_ram_dc #(
           begin : g_32x46
             fakeregfile_32x46 u_macro (
                 .rdata_out(tile_rdata),
-                .raddr_in (raddr_wide[TileAddrWidth-1:0]),
+                .raddr_in (tile_raddr),
                 .ren_in   (row_re),
-                .wdata_in (wdata_wide[c*TileWidth+:TileWidth]),
-                .waddr_in (waddr_wide[TileAddrWidth-1:0]),
+                .wdata_in (tile_wdata),
+                .waddr_in (tile_waddr),
                 .wen_in   (row_we),
-                .wmask_in ({TileWidth{1'b1}}),
+                .wmask_in ({Tiling.tile_width{1'b1}}),
                 .rclk     (rclk),
                 .wclk     (wclk)
             );
@@ -166,17 +122,17 @@ module pa_ram_dc #(
       end
     end
 
-    // The macro output is only valid after a read, so it is captured in a
-    // hold register to keep rdata stable between reads.
-    always_ff @(posedge rclk) begin
-      read_pending <= re;
-      if (re) begin
-        read_row <= raddr_wide[WideAddrWidth-1-:RowWidth];
-      end
-      rdata_hold <= rdata;
-    end
-
-    assign rdata = read_pending ? row_rdata[read_row][WIDTH-1:0] : rdata_hold;
+    pa_ram_read_hold #(
+        .ROWS     (Tiling.rows),
+        .ROW_WIDTH(RowBits),
+        .WIDTH    (WIDTH)
+    ) u_read (
+        .clk      (rclk),
+        .read     (re),
+        .row      (read_row),
+        .row_rdata(row_rdata),
+        .rdata    (rdata)
+    );
   end
 
 endmodule

@@ -2,7 +2,9 @@
 // pa_ram_sp.sv : single-port RAM wrapper
 // ============================================================================
 
-module pa_ram_sp #(
+module pa_ram_sp
+  import pa_ram_pkg::*;
+#(
     parameter int unsigned DEPTH = 512,
     parameter int unsigned WIDTH = 160
 ) (
@@ -14,66 +16,7 @@ module pa_ram_sp #(
     output logic [        WIDTH-1:0] rdata
 );
 
-`ifdef SYNTHESIS
-  localparam int unsigned FlopLimit = 4096;
-  localparam bit UseMacro = DEPTH * WIDTH > FlopLimit;
-`else
-  localparam bit UseMacro = 1'b0;
-`endif
-
-  // ==========================================================================
-  // Macro table
-  // ==========================================================================
-  // Footprints are in units of 10 nm. Every instance is charged a 2 um halo
-  // on each side plus a fixed 400 um2, so that a wide array is not split
-  // into dozens of small macros to save a few bits.
-  typedef struct packed {
-    int unsigned depth;
-    int unsigned width;
-    int unsigned size_x;
-    int unsigned size_y;
-  } shape_t;
-
-  localparam int unsigned MacroCount = 15;
-  localparam longint unsigned Halo = 400;
-  localparam longint unsigned Overhead = 4_000_000;
-
-  function automatic shape_t macro_shape(int unsigned index);
-    case (index)
-      0: return '{2048, 39, 2033, 16660};  // fakeram7_2048x39
-      1: return '{256, 256, 3325, 8400};  // fakeram7_256x256
-      2: return '{64, 256, 3325, 4680};  // fakeram7_64x256
-      3: return '{256, 128, 1672, 8400};  // fakeram_256x128
-      4: return '{256, 64, 1672, 4200};  // fakeram_256x64
-      5: return '{128, 64, 1672, 2160};  // fakeram7_128x64
-      6: return '{256, 34, 893, 4200};  // fakeram7_256x34
-      7: return '{256, 32, 836, 4200};  // fakeram7_256x32
-      8: return '{512, 8, 418, 4200};  // fakeram_512x8
-      9: return '{32, 46, 608, 1120};  // fakeram_32x46
-      10: return '{64, 28, 1463, 600};  // fakeram7_64x28
-      11: return '{64, 25, 1311, 600};  // fakeram7_64x25
-      12: return '{64, 22, 589, 1120};  // fakeram_64x22
-      13: return '{64, 21, 551, 1120};  // fakeram7_64x21
-      default: return '{64, 20, 532, 1120};  // fakeram_64x20
-    endcase
-  endfunction
-
-  function automatic int unsigned pick_macro();
-    longint unsigned best_cost = 0;
-    int unsigned     best = 0;
-    for (int unsigned m = 0; m < MacroCount; m++) begin
-      shape_t          shape = macro_shape(m);
-      int unsigned     rows = (DEPTH + shape.depth - 1) / shape.depth;
-      int unsigned     cols = (WIDTH + shape.width - 1) / shape.width;
-      longint unsigned area = (64'(shape.size_x) + Halo) * (64'(shape.size_y) + Halo);
-      longint unsigned cost = 64'(rows) * 64'(cols) * (area + Overhead);
-      if (m == 0 || cost < best_cost) begin
-        best_cost = cost;
-        best      = m;
-      end
-    end
-    return best;
-  endfunction
+  localparam bit UseMacro = macro_needed(DEPTH, WIDTH);
 
   // ==========================================================================
   // Flop array
@@ -95,44 +38,35 @@ module pa_ram_sp #(
     // Macro tiling
     // ========================================================================
   end else begin : g_macro
-    localparam int unsigned Macro = pick_macro();
-    localparam shape_t Shape = macro_shape(Macro);
-    localparam int unsigned TileDepth = Shape.depth;
-    localparam int unsigned TileWidth = Shape.width;
-    localparam int unsigned TileAddrWidth = $clog2(TileDepth);
-    localparam int unsigned Rows = (DEPTH + TileDepth - 1) / TileDepth;
-    localparam int unsigned Cols = (WIDTH + TileWidth - 1) / TileWidth;
-    localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
-    localparam int unsigned WideAddrWidth = RowWidth + TileAddrWidth;
+    localparam macro_tiling_t Tiling = macro_tiling(DEPTH, WIDTH, MACRO_SP);
+    localparam int unsigned RowBits = Tiling.cols * Tiling.tile_width;
+    localparam int unsigned WideAddrWidth = Tiling.row_width + Tiling.tile_addr_width;
 
-    logic [ WideAddrWidth-1:0] addr_wide;
-    logic [ TileAddrWidth-1:0] tile_addr;
-    logic [      RowWidth-1:0] row;
-    logic [Cols*TileWidth-1:0] wdata_wide;
-    logic [Cols*TileWidth-1:0] row_rdata    [Rows];
-    logic [      RowWidth-1:0] read_row;
-    logic                      read_pending;
-    logic [         WIDTH-1:0] rdata_hold;
+    logic [         WideAddrWidth-1:0] addr_wide;
+    logic [Tiling.tile_addr_width-1:0] tile_addr;
+    logic [      Tiling.row_width-1:0] row;
+    logic [               RowBits-1:0] wdata_wide;
+    logic [               RowBits-1:0] row_rdata  [Tiling.rows];
 
     assign addr_wide  = WideAddrWidth'(addr);
-    assign tile_addr  = addr_wide[TileAddrWidth-1:0];
-    assign row        = addr_wide[WideAddrWidth-1-:RowWidth];
-    assign wdata_wide = (Cols * TileWidth)'(wdata);
+    assign tile_addr  = addr_wide[Tiling.tile_addr_width-1:0];
+    assign row        = addr_wide[WideAddrWidth-1-:Tiling.row_width];
+    assign wdata_wide = RowBits'(wdata);
 
-    for (genvar r = 0; r < Rows; r++) begin : g_row
+    for (genvar r = 0; r < Tiling.rows; r++) begin : g_row
       logic row_en;
 
-      assign row_en = en && (row == RowWidth'(r));
+      assign row_en = en && (row == Tiling.row_width'(r));
 
-      for (genvar c = 0; c < Cols; c++) begin : g_col
-        logic [TileWidth-1:0] tile_wdata;
-        logic [TileWidth-1:0] tile_rdata;
+      for (genvar c = 0; c < Tiling.cols; c++) begin : g_col
+        logic [Tiling.tile_width-1:0] tile_wdata;
+        logic [Tiling.tile_width-1:0] tile_rdata;
 
-        assign tile_wdata                           = wdata_wide[c*TileWidth+:TileWidth];
-        assign row_rdata[r][c*TileWidth+:TileWidth] = tile_rdata;
+        assign tile_wdata = wdata_wide[c*Tiling.tile_width+:Tiling.tile_width];
+        assign row_rdata[r][c*Tiling.tile_width+:Tiling.tile_width] = tile_rdata;
 
-        case (Macro)
-          0: begin : g_2048x39
+        case (Tiling.macro)
+          FAKERAM7_2048X39: begin : g_2048x39
             fakeram7_2048x39 u_macro (
                 .rd_out (tile_rdata),
                 .addr_in(tile_addr),
@@ -142,7 +76,7 @@ module pa_ram_sp #(
                 .ce_in  (row_en)
             );
           end
-          1: begin : g_256x256
+          FAKERAM7_256X256: begin : g_256x256
             fakeram7_256x256 u_macro (
                 .rd_out (tile_rdata),
                 .addr_in(tile_addr),
@@ -152,7 +86,7 @@ module pa_ram_sp #(
                 .ce_in  (row_en)
             );
           end
-          2: begin : g_64x256
+          FAKERAM7_64X256: begin : g_64x256
             fakeram7_64x256 u_macro (
                 .rd_out (tile_rdata),
                 .addr_in(tile_addr),
@@ -162,7 +96,7 @@ module pa_ram_sp #(
                 .ce_in  (row_en)
             );
           end
-          3: begin : g_256x128
+          FAKERAM_256X128: begin : g_256x128
             fakeram_256x128 u_macro (
                 .rd_out (tile_rdata),
                 .addr_in(tile_addr),
@@ -172,7 +106,7 @@ module pa_ram_sp #(
                 .ce_in  (row_en)
             );
           end
-          4: begin : g_256x64
+          FAKERAM_256X64: begin : g_256x64
             fakeram_256x64 u_macro (
                 .rd_out (tile_rdata),
                 .addr_in(tile_addr),
@@ -182,7 +116,7 @@ module pa_ram_sp #(
                 .ce_in  (row_en)
             );
           end
-          5: begin : g_128x64
+          FAKERAM7_128X64: begin : g_128x64
             fakeram7_128x64 u_macro (
                 .rd_out (tile_rdata),
                 .addr_in(tile_addr),
@@ -192,7 +126,7 @@ module pa_ram_sp #(
                 .ce_in  (row_en)
             );
           end
-          6: begin : g_256x34
+          FAKERAM7_256X34: begin : g_256x34
             fakeram7_256x34 u_macro (
                 .rd_out (tile_rdata),
                 .addr_in(tile_addr),
@@ -202,7 +136,7 @@ module pa_ram_sp #(
                 .ce_in  (row_en)
             );
           end
-          7: begin : g_256x32
+          FAKERAM7_256X32: begin : g_256x32
             fakeram7_256x32 u_macro (
                 .rd_out (tile_rdata),
                 .addr_in(tile_addr),
@@ -212,7 +146,7 @@ module pa_ram_sp #(
                 .ce_in  (row_en)
             );
           end
-          8: begin : g_512x8
+          FAKERAM_512X8: begin : g_512x8
             fakeram_512x8 u_macro (
                 .rd_out (tile_rdata),
                 .addr_in(tile_addr),
@@ -222,7 +156,7 @@ module pa_ram_sp #(
                 .ce_in  (row_en)
             );
           end
-          9: begin : g_32x46
+          FAKERAM_32X46: begin : g_32x46
             fakeram_32x46 u_macro (
                 .rd_out (tile_rdata),
                 .addr_in(tile_addr),
@@ -232,7 +166,7 @@ module pa_ram_sp #(
                 .ce_in  (row_en)
             );
           end
-          10: begin : g_64x28
+          FAKERAM7_64X28: begin : g_64x28
             fakeram7_64x28 u_macro (
                 .rd_out (tile_rdata),
                 .addr_in(tile_addr),
@@ -242,7 +176,7 @@ module pa_ram_sp #(
                 .ce_in  (row_en)
             );
           end
-          11: begin : g_64x25
+          FAKERAM7_64X25: begin : g_64x25
             fakeram7_64x25 u_macro (
                 .rd_out (tile_rdata),
                 .addr_in(tile_addr),
@@ -252,7 +186,7 @@ module pa_ram_sp #(
                 .ce_in  (row_en)
             );
           end
-          12: begin : g_64x22
+          FAKERAM_64X22: begin : g_64x22
             fakeram_64x22 u_macro (
                 .rd_out (tile_rdata),
                 .addr_in(tile_addr),
@@ -262,7 +196,7 @@ module pa_ram_sp #(
                 .ce_in  (row_en)
             );
           end
-          13: begin : g_64x21
+          FAKERAM7_64X21: begin : g_64x21
             fakeram7_64x21 u_macro (
                 .rd_out (tile_rdata),
                 .addr_in(tile_addr),
@@ -287,17 +221,17 @@ module pa_ram_sp #(
       end
     end
 
-    // The macro output is only valid after a read, so it is captured in a
-    // hold register to keep rdata stable between reads.
-    always_ff @(posedge clk) begin
-      read_pending <= en && !we;
-      if (en && !we) begin
-        read_row <= row;
-      end
-      rdata_hold <= rdata;
-    end
-
-    assign rdata = read_pending ? row_rdata[read_row][WIDTH-1:0] : rdata_hold;
+    pa_ram_read_hold #(
+        .ROWS     (Tiling.rows),
+        .ROW_WIDTH(RowBits),
+        .WIDTH    (WIDTH)
+    ) u_read (
+        .clk      (clk),
+        .read     (en && !we),
+        .row      (row),
+        .row_rdata(row_rdata),
+        .rdata    (rdata)
+    );
   end
 
 endmodule
