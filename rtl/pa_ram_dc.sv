@@ -43,7 +43,6 @@ module pa_ram_dc
     // ========================================================================
   end else begin : g_macro
     localparam macro_tiling_t Tiling = macro_tiling(DEPTH, WIDTH, MACRO_RF);
-    localparam int unsigned RowBits = Tiling.cols * Tiling.tile_width;
     localparam int unsigned WideAddrWidth = Tiling.row_width + Tiling.tile_addr_width;
 
     logic [         WideAddrWidth-1:0] waddr_wide;
@@ -52,8 +51,8 @@ module pa_ram_dc
     logic [Tiling.tile_addr_width-1:0] tile_raddr;
     logic [      Tiling.row_width-1:0] write_row;
     logic [      Tiling.row_width-1:0] read_row;
-    logic [               RowBits-1:0] wdata_wide;
-    logic [               RowBits-1:0] row_rdata  [Tiling.rows];
+    logic [     Tiling.tile_width-1:0] tile_wdata [Tiling.cols];
+    logic [     Tiling.tile_width-1:0] tile_rdata [Tiling.rows] [Tiling.cols];
 
     assign waddr_wide = WideAddrWidth'(waddr);
     assign raddr_wide = WideAddrWidth'(raddr);
@@ -61,7 +60,6 @@ module pa_ram_dc
     assign tile_raddr = raddr_wide[Tiling.tile_addr_width-1:0];
     assign write_row  = waddr_wide[WideAddrWidth-1-:Tiling.row_width];
     assign read_row   = raddr_wide[WideAddrWidth-1-:Tiling.row_width];
-    assign wdata_wide = RowBits'(wdata);
 
     for (genvar r = 0; r < Tiling.rows; r++) begin : g_row
       logic row_we;
@@ -71,19 +69,13 @@ module pa_ram_dc
       assign row_re = re && (read_row == Tiling.row_width'(r));
 
       for (genvar c = 0; c < Tiling.cols; c++) begin : g_col
-        logic [Tiling.tile_width-1:0] tile_wdata;
-        logic [Tiling.tile_width-1:0] tile_rdata;
-
-        assign tile_wdata = wdata_wide[c*Tiling.tile_width+:Tiling.tile_width];
-        assign row_rdata[r][c*Tiling.tile_width+:Tiling.tile_width] = tile_rdata;
-
         case (Tiling.macro)
           FAKEREGFILE_128X64: begin : g_128x64
             fakeregfile_128x64 u_macro (
-                .rdata_out(tile_rdata),
+                .rdata_out(tile_rdata[r][c]),
                 .raddr_in (tile_raddr),
                 .ren_in   (row_re),
-                .wdata_in (tile_wdata),
+                .wdata_in (tile_wdata[c]),
                 .waddr_in (tile_waddr),
                 .wen_in   (row_we),
                 .wmask_in ({Tiling.tile_width{1'b1}}),
@@ -93,10 +85,10 @@ module pa_ram_dc
           end
           FAKEREGFILE_64X64: begin : g_64x64
             fakeregfile_64x64 u_macro (
-                .rdata_out(tile_rdata),
+                .rdata_out(tile_rdata[r][c]),
                 .raddr_in (tile_raddr),
                 .ren_in   (row_re),
-                .wdata_in (tile_wdata),
+                .wdata_in (tile_wdata[c]),
                 .waddr_in (tile_waddr),
                 .wen_in   (row_we),
                 .wmask_in ({Tiling.tile_width{1'b1}}),
@@ -107,10 +99,10 @@ module pa_ram_dc
           default:
           begin : g_32x46
             fakeregfile_32x46 u_macro (
-                .rdata_out(tile_rdata),
+                .rdata_out(tile_rdata[r][c]),
                 .raddr_in (tile_raddr),
                 .ren_in   (row_re),
-                .wdata_in (tile_wdata),
+                .wdata_in (tile_wdata[c]),
                 .waddr_in (tile_waddr),
                 .wen_in   (row_we),
                 .wmask_in ({Tiling.tile_width{1'b1}}),
@@ -122,16 +114,19 @@ module pa_ram_dc
       end
     end
 
-    pa_ram_read_hold #(
-        .ROWS     (Tiling.rows),
-        .ROW_WIDTH(RowBits),
-        .WIDTH    (WIDTH)
-    ) u_read (
-        .clk      (rclk),
-        .read     (re),
-        .row      (read_row),
-        .row_rdata(row_rdata),
-        .rdata    (rdata)
+    pa_ram_tiles #(
+        .ROWS      (Tiling.rows),
+        .COLS      (Tiling.cols),
+        .TILE_WIDTH(Tiling.tile_width),
+        .WIDTH     (WIDTH)
+    ) u_tiles (
+        .clk       (rclk),
+        .read      (re),
+        .row       (read_row),
+        .wdata     (wdata),
+        .tile_wdata(tile_wdata),
+        .tile_rdata(tile_rdata),
+        .rdata     (rdata)
     );
   end
 
