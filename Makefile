@@ -31,6 +31,8 @@ BUILDS := \
 	rtl/pa_lsr_top.f:pa_lsr_top \
 	rtl/pa_lsr_top.f:pa_lsr_top::PA_REDUCED \
 	rtl/pa_lib.f:pa_sync_pulse \
+	rtl/pa_lib.f:pa_gray_sync:WIDTH=10 \
+	rtl/pa_lib.f:pa_sync_bus:WIDTH=30 \
 	rtl/pa_lib.f:pa_async_fifo:DEPTH=512+WIDTH=122 \
 	rtl/pa_lib.f:pa_fifo:DEPTH=8+WIDTH=32 \
 	rtl/pa_lib.f:pa_fifo:DEPTH=64+WIDTH=200 \

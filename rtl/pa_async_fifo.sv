@@ -21,13 +21,10 @@ module pa_async_fifo #(
     output logic                   r_active
 );
 
-  // The crossing is reset as a unit through pa_cross_reset. Both pointers
-  // and both pointer synchronizers are cleared while their own side is held,
-  // and wready and rvalid are low. A side's gray pointer is sampled by the
-  // far side, so it is frozen through a local reset and cleared only while
-  // the far side is known to be held. Entries that were in the FIFO when
-  // either side was reset are dropped, and none of them is read after the
-  // read side has been held.
+  // The crossing is reset as a unit through pa_cross_reset, and wready and
+  // rvalid are low while their side is held. Entries that were in the FIFO
+  // when either side was reset are dropped, and none of them is read after
+  // the read side has been held.
 
   localparam int unsigned AddrWidth = $clog2(DEPTH);
   localparam int unsigned PtrWidth = AddrWidth + 1;
@@ -38,19 +35,6 @@ module pa_async_fifo #(
     $error("pa_async_fifo DEPTH must be a power of two, at least 2");
   end
 
-  function automatic pointer_t to_gray(pointer_t value);
-    return value ^ (value >> 1);
-  endfunction
-
-  function automatic pointer_t from_gray(pointer_t value);
-    pointer_t result;
-    result[PtrWidth-1] = value[PtrWidth-1];
-    for (int i = PtrWidth - 2; i >= 0; i--) begin
-      result[i] = result[i+1] ^ value[i];
-    end
-    return result;
-  endfunction
-
   logic     w_clear;
   logic     r_clear;
   logic     push;
@@ -59,13 +43,9 @@ module pa_async_fifo #(
   logic     out_valid;
   pointer_t wptr;
   pointer_t wptr_next;
-  pointer_t wptr_gray;
-  pointer_t wptr_gray_sync;
   pointer_t wptr_seen;
   pointer_t rptr;
   pointer_t rptr_next;
-  pointer_t rptr_gray;
-  pointer_t rptr_gray_sync;
   pointer_t rptr_seen;
 
   pa_cross_reset u_cross_reset (
@@ -96,33 +76,18 @@ module pa_async_fifo #(
     end
   end
 
-  always_ff @(posedge wclk) begin
-    if (w_clear) begin
-      wptr_gray <= '0;
-    end else if (w_active) begin
-      wptr_gray <= to_gray(wptr_next);
-    end
-  end
-
-  for (genvar i = 0; i < PtrWidth; i++) begin : g_rptr_sync
-    pa_sync_bit #(
-        .STAGES     (2),
-        .RESET_VALUE(1'b0)
-    ) u_sync (
-        .clk  (wclk),
-        .rst_n(w_active),
-        .d    (rptr_gray[i]),
-        .q    (rptr_gray_sync[i])
-    );
-  end
-
-  always_ff @(posedge wclk) begin
-    if (!w_active) begin
-      rptr_seen <= '0;
-    end else begin
-      rptr_seen <= from_gray(rptr_gray_sync);
-    end
-  end
+  pa_gray_sync #(
+      .WIDTH (PtrWidth),
+      .STAGES(2)
+  ) u_wptr_sync (
+      .src_clk   (wclk),
+      .src_active(w_active),
+      .src_clear (w_clear),
+      .src_count (wptr_next),
+      .dst_clk   (rclk),
+      .dst_active(r_active),
+      .dst_count (wptr_seen)
+  );
 
   // ==========================================================================
   // Storage
@@ -159,13 +124,18 @@ module pa_async_fifo #(
     end
   end
 
-  always_ff @(posedge rclk) begin
-    if (r_clear) begin
-      rptr_gray <= '0;
-    end else if (r_active) begin
-      rptr_gray <= to_gray(rptr_next);
-    end
-  end
+  pa_gray_sync #(
+      .WIDTH (PtrWidth),
+      .STAGES(2)
+  ) u_rptr_sync (
+      .src_clk   (rclk),
+      .src_active(r_active),
+      .src_clear (r_clear),
+      .src_count (rptr_next),
+      .dst_clk   (wclk),
+      .dst_active(w_active),
+      .dst_count (rptr_seen)
+  );
 
   // rdata is the RAM output, which holds between reads.
   always_ff @(posedge rclk) begin
@@ -175,26 +145,6 @@ module pa_async_fifo #(
       out_valid <= 1'b1;
     end else if (rready) begin
       out_valid <= 1'b0;
-    end
-  end
-
-  for (genvar i = 0; i < PtrWidth; i++) begin : g_wptr_sync
-    pa_sync_bit #(
-        .STAGES     (2),
-        .RESET_VALUE(1'b0)
-    ) u_sync (
-        .clk  (rclk),
-        .rst_n(r_active),
-        .d    (wptr_gray[i]),
-        .q    (wptr_gray_sync[i])
-    );
-  end
-
-  always_ff @(posedge rclk) begin
-    if (!r_active) begin
-      wptr_seen <= '0;
-    end else begin
-      wptr_seen <= from_gray(wptr_gray_sync);
     end
   end
 

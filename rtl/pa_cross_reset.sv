@@ -21,10 +21,11 @@ module pa_cross_reset (
   // before the other has left reset. The request drops on the echo, so a
   // reset of one clock is never missed by the far side.
   //
-  // a_clear and b_clear mark the cycles in which the far side is known to
-  // be held. State that is sampled by the far side (gray pointers, toggles)
-  // must stay frozen through a local reset and be cleared only on these
-  // cycles, so that a running far side never samples a jump.
+  // a_clear and b_clear mark the cycles in which the far side is held or
+  // will be from its next clock, because it has seen the request. State
+  // that is sampled by the far side (gray pointers, toggles) must stay
+  // frozen through a local reset and be cleared only on these cycles. A
+  // jump then reaches at most the first far stage, which the hold clears.
 
   // ==========================================================================
   // Side A

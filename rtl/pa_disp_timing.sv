@@ -39,21 +39,18 @@ module pa_disp_timing
   // ==========================================================================
   // Derived timing
   // ==========================================================================
-  logic [ VTOT_W-1:0] blank_lines;
-  logic [ HTOT_W-1:0] last_clock;
-  logic [ VTOT_W-1:0] last_line;
-  logic [ HTOT_W-1:0] last_active;
-  logic [ HTOT_W-1:0] latch_clock;
-  logic [ VTOT_W-1:0] latch_back;
-  logic [ LEAD_W-1:0] line_lead;
-  logic               running;
-  logic [OUT_Y_W-1:0] active_lines;
+  logic      [ VTOT_W-1:0] blank_lines;
+  logic      [ HTOT_W-1:0] last_clock;
+  logic      [ VTOT_W-1:0] last_line;
+  logic      [ HTOT_W-1:0] last_active;
+  logic      [ HTOT_W-1:0] latch_clock;
+  logic      [ VTOT_W-1:0] latch_back;
+  logic      [ LEAD_W-1:0] line_lead;
+  logic                    running;
+  logic      [OUT_Y_W-1:0] active_lines;
+  disp_cfg_t               cfg;
 
-  // The timing registers are static while DISP_EN is clear, so they are
-  // sampled here without synchronization. They are held while the timing
-  // runs, because a core reset returns them to their reset values before
-  // the timing has seen DISP_EN fall.
-  assign line_lead = LEAD_W'(disp_cfg.htot);
+  assign line_lead = LEAD_W'(cfg.htot);
 
   always_ff @(posedge clk_disp) begin
     if (!rst_disp_n) begin
@@ -65,16 +62,16 @@ module pa_disp_timing
       latch_back   <= '0;
       active_lines <= '0;
     end else if (!running) begin
-      active_lines <= disp_cfg.vact;
-      blank_lines  <= disp_cfg.vtot - disp_cfg.vact;
-      last_clock   <= disp_cfg.htot - 1'b1;
-      last_line    <= disp_cfg.vtot - 1'b1;
-      last_active  <= HTOT_W'(disp_cfg.hact) - 1'b1;
-      if (disp_cfg.latch_lead <= line_lead) begin
-        latch_clock <= HTOT_W'(line_lead - disp_cfg.latch_lead);
+      active_lines <= cfg.vact;
+      blank_lines  <= cfg.vtot - cfg.vact;
+      last_clock   <= cfg.htot - 1'b1;
+      last_line    <= cfg.vtot - 1'b1;
+      last_active  <= HTOT_W'(cfg.hact) - 1'b1;
+      if (cfg.latch_lead <= line_lead) begin
+        latch_clock <= HTOT_W'(line_lead - cfg.latch_lead);
         latch_back  <= VTOT_W'(1);
       end else begin
-        latch_clock <= HTOT_W'({line_lead, 1'b0} - disp_cfg.latch_lead);
+        latch_clock <= HTOT_W'({line_lead, 1'b0} - cfg.latch_lead);
         latch_back  <= VTOT_W'(2);
       end
     end
@@ -100,6 +97,22 @@ module pa_disp_timing
   // The timing waits for the event crossing, so the core never misses the
   // frame start that follows a reset of either domain.
   assign start_allowed = enable_sync && event_active;
+
+  // The timing registers are written only while DISP_EN is clear, so they
+  // are captured without synchronization until the clock before the timing
+  // starts, and the derived timing follows one clock later. The capture is
+  // held while the timing runs, because a core reset returns the registers
+  // to their reset values before the timing has seen DISP_EN fall.
+  pa_sync_bus #(
+      .WIDTH      ($bits(disp_cfg_t)),
+      .RESET_VALUE('0)
+  ) u_cfg_sync (
+      .dst_clk  (clk_disp),
+      .dst_rst_n(rst_disp_n),
+      .dst_load (!start_allowed),
+      .src_data (disp_cfg),
+      .dst_data (cfg)
+  );
 
   // ==========================================================================
   // Position counters

@@ -31,19 +31,6 @@ module pa_out_fifo
 
   typedef logic [SubCountW-1:0] sub_count_t;
 
-  function automatic sub_count_t to_gray(sub_count_t value);
-    return value ^ (value >> 1);
-  endfunction
-
-  function automatic sub_count_t from_gray(sub_count_t value);
-    sub_count_t result;
-    result[SubCountW-1] = value[SubCountW-1];
-    for (int i = SubCountW - 2; i >= 0; i--) begin
-      result[i] = result[i+1] ^ value[i];
-    end
-    return result;
-  endfunction
-
   // ==========================================================================
   // Write side
   // ==========================================================================
@@ -143,13 +130,16 @@ module pa_out_fifo
       .dst_pulse(fallback_load)
   );
 
-  always_ff @(posedge clk_disp) begin
-    if (!rst_disp_n) begin
-      fallback_disp <= '0;
-    end else if (fallback_load) begin
-      fallback_disp <= fallback_color;
-    end
-  end
+  pa_sync_bus #(
+      .WIDTH      ($bits(rgb_t)),
+      .RESET_VALUE('0)
+  ) u_fallback_sync (
+      .dst_clk  (clk_disp),
+      .dst_rst_n(rst_disp_n),
+      .dst_load (fallback_load),
+      .src_data (fallback_color),
+      .dst_data (fallback_disp)
+  );
 
   // ==========================================================================
   // Display rules
@@ -255,9 +245,7 @@ module pa_out_fifo
       .dst_pulse(underflow)
   );
 
-  // Substituted quads cross as a gray count. The count is sampled by the
-  // core, so it is frozen through a display reset and cleared only while
-  // the core side is known to be held.
+  // Substituted quad count
   pa_cross_reset u_side_reset (
       .a_clk   (clk_core),
       .a_rst_n (rst_core_n),
@@ -271,10 +259,8 @@ module pa_out_fifo
 
   sub_count_t sub_count;
   sub_count_t sub_count_next;
-  sub_count_t sub_gray;
-  sub_count_t sub_gray_sync;
-  sub_count_t sub_seen;
   sub_count_t sub_synced;
+  sub_count_t sub_seen;
 
   assign sub_count_next = sub_count + sub_count_t'(substitute);
 
@@ -286,39 +272,28 @@ module pa_out_fifo
     end
   end
 
-  always_ff @(posedge clk_disp) begin
-    if (side_disp_clear) begin
-      sub_gray <= '0;
-    end else if (side_disp_active) begin
-      sub_gray <= to_gray(sub_count_next);
-    end
-  end
-
-  for (genvar i = 0; i < SubCountW; i++) begin : g_sub_sync
-    pa_sync_bit #(
-        .STAGES     (2),
-        .RESET_VALUE(1'b0)
-    ) u_sync (
-        .clk  (clk_core),
-        .rst_n(side_core_active),
-        .d    (sub_gray[i]),
-        .q    (sub_gray_sync[i])
-    );
-  end
+  pa_gray_sync #(
+      .WIDTH (SubCountW),
+      .STAGES(2)
+  ) u_sub_sync (
+      .src_clk   (clk_disp),
+      .src_active(side_disp_active),
+      .src_clear (side_disp_clear),
+      .src_count (sub_count_next),
+      .dst_clk   (clk_core),
+      .dst_active(side_core_active),
+      .dst_count (sub_synced)
+  );
 
   // The core clock is the faster one, so stepping one quad per clock keeps
   // up with the display and a burst is never lost.
-  assign sub_synced = from_gray(sub_gray_sync);
+  assign cnt_substituted = sub_seen != sub_synced;
 
   always_ff @(posedge clk_core) begin
     if (!side_core_active) begin
-      sub_seen        <= '0;
-      cnt_substituted <= 1'b0;
-    end else begin
-      cnt_substituted <= sub_seen != sub_synced;
-      if (sub_seen != sub_synced) begin
-        sub_seen <= sub_seen + 1'b1;
-      end
+      sub_seen <= '0;
+    end else if (cnt_substituted) begin
+      sub_seen <= sub_seen + 1'b1;
     end
   end
 

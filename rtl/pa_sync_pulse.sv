@@ -15,7 +15,7 @@ module pa_sync_pulse (
   // The crossing is reset as a unit through pa_cross_reset. While either
   // side is held, src_pulse is ignored and dst_pulse stays low. The source
   // toggle is sampled by the far side, so it is frozen through a local
-  // reset and cleared only while the destination is known to be held. The
+  // reset and cleared only in the clear cycles of the handshake. The
   // destination edge detector restarts from zero with its synchronizer,
   // which keeps the clear from showing up as a pulse.
   //

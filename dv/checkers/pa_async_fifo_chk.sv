@@ -13,7 +13,6 @@ module pa_async_fifo_chk #(
     input logic [      WIDTH-1:0] wdata,
     input logic [$clog2(DEPTH):0] wcount,
     input logic                   w_active,
-    input logic                   w_clear,
     input logic [$clog2(DEPTH):0] wptr,
     input logic [$clog2(DEPTH):0] wptr_gray,
     input logic [$clog2(DEPTH):0] rptr_seen,
@@ -23,7 +22,6 @@ module pa_async_fifo_chk #(
     input logic                   rready,
     input logic [      WIDTH-1:0] rdata,
     input logic                   r_active,
-    input logic                   r_clear,
     input logic [$clog2(DEPTH):0] rptr,
     input logic [$clog2(DEPTH):0] rptr_gray,
     input logic [$clog2(DEPTH):0] wptr_seen,
@@ -79,16 +77,6 @@ module pa_async_fifo_chk #(
   )))
   else $error("pa_async_fifo: producer dropped or changed a word before it was taken");
 
-  a_wgray_step :
-  assert property (@(posedge wclk) disable iff (!w_started) !w_clear |=> $onehot0(
-      wptr_gray ^ $past(wptr_gray)
-  ))
-  else $error("pa_async_fifo: write gray pointer moved by more than one bit");
-
-  a_wgray_frozen_in_reset :
-  assert property (@(posedge wclk) disable iff (!w_started) !wrst_n |-> ##2 $stable(wptr_gray))
-  else $error("pa_async_fifo: write gray pointer moved during write reset");
-
   a_wptr_cleared :
   assert property (@(posedge wclk) disable iff (!w_started)
       !w_active |=> wptr == '0 && rptr_seen == '0)
@@ -121,16 +109,6 @@ module pa_async_fifo_chk #(
   a_rcount_bound :
   assert property (@(posedge rclk) disable iff (!rrst_n || !r_started) pointer_t'(wptr_seen - rptr) <= pointer_t'(DEPTH))
   else $error("pa_async_fifo: read side sees more than DEPTH entries");
-
-  a_rgray_step :
-  assert property (@(posedge rclk) disable iff (!r_started) !r_clear |=> $onehot0(
-      rptr_gray ^ $past(rptr_gray)
-  ))
-  else $error("pa_async_fifo: read gray pointer moved by more than one bit");
-
-  a_rgray_frozen_in_reset :
-  assert property (@(posedge rclk) disable iff (!r_started) !rrst_n |-> ##2 $stable(rptr_gray))
-  else $error("pa_async_fifo: read gray pointer moved during read reset");
 
   a_rptr_cleared :
   assert property (@(posedge rclk) disable iff (!r_started)

@@ -10,10 +10,5 @@ bind pa_out_fifo pa_out_fifo_count_chk #(
     .side_core_active(side_core_active),
     .sub_seen        (sub_seen),
     .sub_synced      (sub_synced),
-    .cnt_substituted (cnt_substituted),
-    .clk_disp        (clk_disp),
-    .rst_disp_n      (rst_disp_n),
-    .side_disp_active(side_disp_active),
-    .side_disp_clear (side_disp_clear),
-    .sub_gray        (sub_gray)
+    .cnt_substituted (cnt_substituted)
 );

@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_sync.sv : pa_sync_pulse and pa_sync_bit test with unit resets
+// tb_sync.sv : synchronizer wrapper tests with unit resets
 // ============================================================================
 
 module tb_sync;
@@ -192,11 +192,16 @@ module tb_sync;
   endtask
 
   task automatic drain();
-    send_enable = 1'b0;
+    send_enable  = 1'b0;
+    count_enable = 1'b0;
     repeat (64) @(posedge src_clk);
     repeat (64) @(posedge dst_clk);
     if (expected.size() != 0) begin
       $fatal(1, "tb_sync: %0d accepted pulses never delivered", expected.size());
+    end
+    if (destination_count != source_count) begin
+      $fatal(1, "tb_sync: gray count settled at %0d, source at %0d", destination_count,
+             source_count);
     end
   endtask
 
@@ -237,6 +242,186 @@ module tb_sync;
   end
 
   // ==========================================================================
+  // Gray counter crossing
+  // ==========================================================================
+  // A second crossing on the same clocks and resets carries a counter that
+  // steps at random. The destination must follow what the source has
+  // published, never move back and never get ahead of it.
+  localparam int CountWidth = 6;
+  localparam int CountHalf = 1 << (CountWidth - 1);
+  localparam int CountLag = 4;
+
+  typedef logic [CountWidth-1:0] count_t;
+
+  logic                       gray_src_active;
+  logic                       gray_src_clear;
+  logic                       gray_dst_active;
+  logic                       gray_dst_clear;
+  count_t                     source_count;
+  count_t                     source_count_next;
+  count_t                     published;
+  count_t                     destination_count;
+  count_t                     destination_prev;
+  logic                       destination_prev_valid = 1'b0;
+  count_t                     published_history             [CountLag];
+  logic        [CountLag-1:0] active_history = '0;
+  int unsigned                count_steps = 0;
+  int unsigned                count_moves = 0;
+  bit                         count_enable = 1'b0;
+  logic                       count_step = 1'b0;
+
+  pa_cross_reset u_gray_reset (
+      .a_clk   (src_clk),
+      .a_rst_n (src_rst_n),
+      .a_active(gray_src_active),
+      .a_clear (gray_src_clear),
+      .b_clk   (dst_clk),
+      .b_rst_n (dst_rst_n),
+      .b_active(gray_dst_active),
+      .b_clear (gray_dst_clear)
+  );
+
+  assign source_count_next = source_count + count_t'(count_step);
+
+  always @(posedge src_clk) begin
+    count_step <= count_enable && $urandom_range(1) == 1;
+  end
+
+  always_ff @(posedge src_clk) begin
+    if (!gray_src_active) begin
+      source_count <= '0;
+    end else begin
+      source_count <= source_count_next;
+    end
+  end
+
+  pa_gray_sync #(
+      .WIDTH (CountWidth),
+      .STAGES(2)
+  ) u_gray (
+      .src_clk   (src_clk),
+      .src_active(gray_src_active),
+      .src_clear (gray_src_clear),
+      .src_count (source_count_next),
+      .dst_clk   (dst_clk),
+      .dst_active(gray_dst_active),
+      .dst_count (destination_count)
+  );
+
+  // The published count is the last value the source has sent. It holds
+  // through a hold of the source and returns to zero on its clear.
+  always @(posedge src_clk) begin
+    if (gray_src_clear) begin
+      published <= '0;
+    end else if (gray_src_active) begin
+      published <= source_count_next;
+      if (source_count_next != source_count) begin
+        count_steps <= count_steps + 1;
+      end
+    end
+  end
+
+  always @(posedge dst_clk) begin
+    count_t behind;
+    count_t oldest;
+    for (int i = CountLag - 1; i > 0; i--) begin
+      published_history[i] <= published_history[i-1];
+    end
+    published_history[0] <= published;
+    active_history <= {active_history[CountLag-2:0], gray_dst_active};
+    destination_prev <= destination_count;
+    destination_prev_valid <= monitor_enable && gray_dst_active;
+    if (monitor_enable && gray_dst_active && gray_src_active) begin
+      behind = published - destination_count;
+      if (int'(behind) > CountHalf) begin
+        $fatal(1, "tb_sync: gray count %0d ahead of the published %0d", destination_count,
+               published);
+      end
+      if (destination_prev_valid) begin
+        if (int'(count_t'(destination_count - destination_prev)) > CountHalf) begin
+          $fatal(1, "tb_sync: gray count went back from %0d to %0d", destination_prev,
+                 destination_count);
+        end
+        if (destination_count != destination_prev) begin
+          count_moves++;
+        end
+      end
+      oldest = published_history[CountLag-1];
+      if (&active_history && int'(count_t'(destination_count - oldest)) > CountHalf) begin
+        $fatal(1, "tb_sync: gray count %0d more than %0d clocks behind %0d", destination_count,
+               CountLag, oldest);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Held bus capture
+  // ==========================================================================
+  // The bus changes only while no load is pending, and a load is raised only
+  // after the bus has been steady for two destination clocks.
+  localparam int BusWidth = 16;
+  localparam logic [BusWidth-1:0] BusReset = 16'hA5C3;
+
+  logic        [BusWidth-1:0] bus_source;
+  logic        [BusWidth-1:0] bus_captured;
+  logic        [BusWidth-1:0] bus_expected;
+  logic                       bus_load = 1'b0;
+  bit                         bus_change = 1'b0;
+  int unsigned                bus_steady = 0;
+  int unsigned                bus_loads = 0;
+  int unsigned                bus_resets = 0;
+
+  pa_sync_bus #(
+      .WIDTH      (BusWidth),
+      .RESET_VALUE(BusReset)
+  ) u_bus (
+      .dst_clk  (dst_clk),
+      .dst_rst_n(dst_rst_n),
+      .dst_load (bus_load),
+      .src_data (bus_source),
+      .dst_data (bus_captured)
+  );
+
+  initial bus_source = '0;
+
+  always @(posedge src_clk) begin
+    if (bus_change) begin
+      bus_source <= BusWidth'($urandom());
+    end
+  end
+
+  always @(posedge dst_clk) begin
+    bus_change <= 1'b0;
+    if (!dst_rst_n) begin
+      bus_expected <= BusReset;
+      bus_load     <= 1'b0;
+      bus_steady   <= 0;
+      if (monitor_enable) begin
+        bus_resets++;
+      end
+    end else begin
+      if (monitor_enable && bus_captured !== bus_expected) begin
+        $fatal(1, "tb_sync: bus %h, expected %h", bus_captured, bus_expected);
+      end
+      if (bus_load) begin
+        bus_expected <= bus_source;
+        bus_loads++;
+      end
+      if (bus_steady >= 4 && !bus_load && $urandom_range(3) == 0) begin
+        bus_load <= 1'b1;
+      end else begin
+        bus_load <= 1'b0;
+        if (!bus_load && $urandom_range(7) == 0) begin
+          bus_change <= 1'b1;
+          bus_steady <= 0;
+        end else begin
+          bus_steady <= bus_steady + 1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Main
   // ==========================================================================
   initial begin
@@ -252,6 +437,7 @@ module tb_sync;
       destination_half = DestinationHalf[phase];
       pulse_percent    = $urandom_range(10, 100);
       send_enable      = 1'b1;
+      count_enable     = 1'b1;
       wait_active(400);
       for (int event_index = 0; event_index < EventsPerPhase; event_index++) begin
         repeat ($urandom_range(20, 600)) @(posedge src_clk);
@@ -268,6 +454,12 @@ module tb_sync;
       $fatal(1, "tb_sync: too little traffic (%0d delivered, %0d ignored)", pulses_delivered,
              pulses_ignored);
     end
+    if (count_moves < 1000 || bus_loads < 500 || bus_resets == 0) begin
+      $fatal(1, "tb_sync: too little traffic (%0d gray moves, %0d bus loads, %0d bus resets)",
+             count_moves, bus_loads, bus_resets);
+    end
+    $display("gray counter: %0d source steps, %0d destination moves; bus: %0d loads", count_steps,
+             count_moves, bus_loads);
     $display("tb_sync: PASS");
     $finish;
   end
