@@ -48,11 +48,11 @@ reset pready, arvalid and rready are low, and irq_eye0 and irq_eye1 are low.
 During a display reset both pixel streams are idle (valid, sof, sol and eol
 low). Both rules hold from the first clock in which the reset input is low.
 
-Every crossing (both output FIFOs and every event synchronizer) is reset as a
-unit. Each domain's reset is synchronized into the other domain, and a crossing
-stays held, with both pointers and both synchronizer chains cleared, until both
-sides are out of reset. Entries that were in an output FIFO when either reset
-was asserted are lost.
+Every crossing (both output FIFOs, their counts of substituted pixels and every
+event synchronizer) is reset as a unit. Each domain's reset is synchronized
+into the other domain, and a crossing stays held, with both pointers and both
+synchronizer chains cleared, until both sides are out of reset. Entries that
+were in an output FIFO when either reset was asserted are lost.
 
 The effect of each reset alone is given in the following table.
 
@@ -204,10 +204,10 @@ Offset  Name         Type Reset        Fields
 0x0020  LATCH_LEAD   RW   1560         12:0 slice-latch lead in display clocks
 ======= ============ ==== ============ ===========================================
 
-The display timing registers (0x0010 to 0x0020) are used by the display domain
-without synchronization, so they must be written only while DISP_EN is clear.
-They must satisfy the following rules, and the behaviour is undefined
-otherwise.
+The display domain captures the display timing registers (0x0010 to 0x0020)
+without synchronization while the timing is stopped, so they must be written
+only while DISP_EN is clear. They must satisfy the following rules, and the
+behaviour is undefined otherwise.
 
 * 4 <= DISP_HACT and DISP_HACT + 1 <= DISP_HTOT.
 * 32 <= DISP_VACT and DISP_VACT + 3 <= DISP_VTOT.

@@ -290,19 +290,9 @@ K-25  Valid after DISP_EN falls excused at the top The top-level timing referenc
                                                    fault is caught by the geometry checker
                                                    bound into the display timing
                                                    (pa_disp_cfg_chk), not by a top-level case
-K-26  Crossings and repeated code outside shared   The output FIFO's count of substituted
-      wrappers                                     quads crosses as a gray code through one
-                                                   bit synchronizer per bit, and
-                                                   FALLBACK_COLOR is captured on a
-                                                   synchronized pulse, both inside pa_out_fifo
-                                                   rather than behind a crossing wrapper of
-                                                   their own. Both are correct by reasoning,
-                                                   and the count carries a checker of one gray
-                                                   step per display clock. The gray pointer
-                                                   logic is written three times (twice in
-                                                   pa_async_fifo, once in pa_out_fifo), and
-                                                   the macro table is written twice (pa_ram_sp
-                                                   and pa_ram_dc)
+K-26  RAM macro table written twice                The table that maps RAM shapes onto the
+                                                   SRAM macros is written twice, in pa_ram_sp
+                                                   and in pa_ram_dc
 K-27  Testbench rules that can be weaker or fail   The top-level testbench requires at least
       by chance                                    one EXOKAY answer per client when a case
                                                    asks for EXOKAY beats, which can fail by

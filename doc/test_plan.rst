@@ -704,8 +704,10 @@ unit-regs                reset values, unmapped addresses and strobes,  register
                                                                         after the reset
 unit-async_fifo          dual-clock FIFO at several clock ratios with   word order and loss only across a reset,
                          resets of either side                          crossing active again after it
-unit-sync                pulse and bit synchronizers at several clock   pulses delivered once, none from a reset
-                         ratios with resets of either side
+unit-sync                pulse, bit and gray-count synchronizers and    pulses delivered once, none from a reset,
+                         the held-bus capture at several clock ratios   gray count never back or ahead of the
+                         with resets of either side                     source and equal to it once traffic stops,
+                                                                        bus equal to its last load
 unit-fifo                pa_fifo of six shapes with random traffic,     word order and count
                          flush and reset
 unit-ram                 RAM wrappers in their behavioural form         reads against a reference array
