@@ -11,10 +11,12 @@ create_clock -name clk_disp -period 4310 [get_ports clk_disp]
 set core_period [get_property [get_clocks clk_core] period]
 set disp_period [get_property [get_clocks clk_disp] period]
 
-# Every signal between the domains passes a two-flop synchronizer, either
-# alone or as a gray-coded pointer of the dual-clock FIFO, and the two clocks
-# come from unrelated sources. No path between them is a single-cycle
-# transfer, so the domains are timed as asynchronous groups.
+# Control bits, the gray-coded FIFO pointers and the substituted-quad count
+# cross through two-flop synchronizers. Data words (the FIFO RAM read data
+# and the held configuration buses) are sampled only while a synchronized
+# control says that they are stable. The two clocks come from unrelated
+# sources and no path between them is a single-cycle transfer, so the
+# domains are timed as asynchronous groups.
 set_clock_groups -asynchronous \
   -group [get_clocks clk_core] \
   -group [get_clocks clk_disp]
