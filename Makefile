@@ -58,7 +58,7 @@ UNIT_FLAGS := --binary --timing --assert -Wno-fatal --timescale 1ps/1ps \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" $(COVERAGE_FLAGS)
 UNIT_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: all lint elab test coverage unit model occupancy content mutants synth gates formal pnr clean \
+.PHONY: all lint elab test regress coverage unit model occupancy content mutants synth gates formal pnr clean \
 	print-builds
 
 all: lint elab test
@@ -124,7 +124,14 @@ CCACHE_BASEDIR ?= $(CURDIR)
 export OBJCACHE CCACHE_DIR CCACHE_BASEDIR
 
 test:
-	@scripts/run_tests.sh dv/tests.list dv/known_failing.txt
+	@scripts/run_tests.sh dv/tests.list dv/known_failing.txt dv/regress.list
+
+# Further random seeds and longer repeats of checks that make test already
+# makes, run outside CI by the same runner and pass rules. Its top-level
+# cases share the coverage model of make test in build/top, so that neither
+# target rebuilds the other's model, and its results go to build/regress.
+regress:
+	@TEST_OUT=build/regress scripts/run_tests.sh dv/regress.list dv/known_failing.txt dv/tests.list
 
 # Line and branch coverage of rtl/ and the cover points of the test plan,
 # from the data files of the last make test, which must have run first.

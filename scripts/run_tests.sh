@@ -6,6 +6,9 @@ set -euo pipefail
 
 list=${1:-dv/tests.list}
 known_list=${2:-dv/known_failing.txt}
+# Further lists that share the known failing list. A known failing test
+# must be in one of the lists given.
+other_lists=("${@:3}")
 out=${TEST_OUT:-build/test}
 jobs=${JOBS:-$(nproc)}
 timeout_seconds=${TEST_TIMEOUT:-1800}
@@ -196,8 +199,15 @@ for name in "${names[@]}"; do
 done
 
 for name in "${!known[@]}"; do
-  if [ -z "${commands[$name]+set}" ]; then
-    echo "run_tests: known failing test $name is not in $list"
+  [ -n "${commands[$name]+set}" ] && continue
+  listed=0
+  for other in "${other_lists[@]}"; do
+    if [ -f "$other" ] && awk -v name="$name" '$1 == name { found = 1 } END { exit !found }' "$other"; then
+      listed=1
+    fi
+  done
+  if [ "$listed" -eq 0 ]; then
+    echo "run_tests: known failing test $name is not in $list${other_lists:+ or ${other_lists[*]}}"
     failed=$((failed + 1))
   fi
 done
