@@ -17,7 +17,8 @@ testbenches drive one unit or one cluster of units. The top-level testbench
 drives the flat ports of pa_lsr_top through the AXI memory model, the panel
 sinks and the CPU model, and compares every streamed frame with the
 reference model. Every test runs with the concurrent assertions of the bound
-checkers enabled.
+checkers enabled. Further random seeds and repeats of some of these tests run
+in ``make regress``, outside CI (section 4.7).
 
 The features and corner cases that the tests must reach are stated as cover
 points. Each cover point is an SVA cover property in a module named
@@ -399,11 +400,13 @@ cases reach it.
 4. Tests
 ========
 
-Every entry of dv/tests.list is listed in this section with the condition
-that it drives and the outcome that it checks. ``make test`` runs them all. A
-test fails on an assertion of a bound checker, on a check of its own and,
-for a unit test, on a missing PASS line. dv/known_failing.txt names the
-tests that are expected to fail, and the known issues give the reason.
+Every entry of dv/tests.list and dv/regress.list is listed in this section
+with the condition that it drives and the outcome that it checks. ``make test``
+runs the entries of dv/tests.list, and ``make regress`` runs those of
+dv/regress.list, which section 4.7 lists. A test fails on an assertion of a
+bound checker, on a check of its own and, for a unit test, on a missing PASS
+line. dv/known_failing.txt names the tests that are expected to fail, and the
+known issues give the reason.
 
 4.1 Top-level cases
 -------------------
@@ -593,14 +596,16 @@ top-resetl_core          core reset alone at line 150 of frame 1 while  as top-r
                          layers and prefetch are active
 top-resetl_disp          display reset alone at line 150 of frame 1     as top-reset_disp, accuracy on eye 0
                          while layers and prefetch are active
-top-random_N             nine cases written by dv/top/gen_random_case.py exact, or exact_or_underflow where the
-                         --seed N (N = 3, 5, 8, 9, 13, 15, 16, 21 and   generator drew a value that the
-                         25): window sizes, sources, encodings, poses,  specification leaves open, underflow in a
-                         lens meshes, layers, shadow writes, AXI        frame with an eye toggle, aborted at a
-                         latency and reordering, errors, toggles and    restart
-                         restarts drawn inside the envelope of the
-                         interface specification (sections 4, 6, 10,
-                         11, 12 and 16)
+top-random_N             nine cases written by                          exact, or exact_or_underflow where the
+                         dv/top/gen_random_case.py --seed N (N = 3, 5,  generator drew a value that the
+                         8, 9, 13, 15, 16, 21 and 25): window sizes,    specification leaves open, underflow in a
+                         sources, encodings, poses, lens meshes,        frame with an eye toggle, aborted at a
+                         layers, shadow writes, AXI latency and         restart
+                         reordering, errors, toggles and restarts
+                         drawn inside the envelope of the interface
+                         specification (sections 4, 6, 10, 11, 12 and
+                         16). top-random_3 runs in make test and the
+                         other eight in make regress
 ======================== ============================================== ============================================
 
 4.2 Reduced build
@@ -609,7 +614,7 @@ top-random_N             nine cases written by dv/top/gen_random_case.py exact, 
 Three cases run on models built with PA_REDUCED, one of them with every RAM
 wrapper above 4,096 bits built from its SRAM macros (the SYNTHESIS define and
 the macro models of the RAM mapping bench), as listed in the following
-table.
+table. The macro-built case and its model build run in make regress.
 
 ======================== ============================================== ============================================
 Test                     Condition                                      Outcome checked
@@ -678,8 +683,8 @@ unit-axi_fill            fill path and read engine against a            data and
                          and at 150 ns to 1 us, every tile ID in        (rate at 1 us reported)
                          flight, 16 layer reads on one ID, mesh and
                          debug tags reused while outstanding
-unit-axi_fill_seed2      unit-axi_fill at seed 2                        as unit-axi_fill
-unit-axi_fill_seed3      unit-axi_fill at seed 3                        as unit-axi_fill
+unit-axi_fill_seed2      unit-axi_fill at seed 2, in make regress       as unit-axi_fill
+unit-axi_fill_seed3      unit-axi_fill at seed 3, in make regress       as unit-axi_fill
 unit-layer_fetch         rows of every width class, 4 KB and piece      every quad against the memory and raster
                          crossings, errors on the last read of a piece, model, no compositor wait at the budget, at
                          random frames, aborts with up to 16 reads on   most 16 reads in flight per layer
@@ -718,7 +723,7 @@ unit-ram_map             RAM wrappers built with SYNTHESIS onto the     as unit-
 4.4 Model builds and other checks
 ---------------------------------
 
-The remaining entries of dv/tests.list are listed in the following table.
+The remaining entries of the two lists are listed in the following table.
 
 ======================== ============================================== ============================================
 Test                     Condition                                      Outcome checked
@@ -727,7 +732,7 @@ top-model                build of the top-level model                   the buil
                                                                         cases wait
 top-model_reduced        build of the top-level model with PA_REDUCED   the build, on which the reduced cases wait
 top-model_macro          build of the top-level model with PA_REDUCED   the build, on which
-                         and the RAM macros                             top-counters_macro waits
+                         and the RAM macros, in make regress            top-counters_macro waits
 model-selftest           reference model self-tests: codec,             each self-test, 99.9 % of values within 1
                          coordinates, filter, layers, dither, compare   LSB of SciPy
                          tool with injected faults, SciPy
@@ -784,6 +789,38 @@ ring_entry_across_ticket_wrap    cex_ticket_wrap (67,964 fills, so the 16-bit ti
 stale_ticket_after_wrap          cex_stale_ticket_after_wrap, run alone as unit-cache_wrap (a record
                                  held at the head while 65,546 fills pass in rounds of 368 prefetches)
 ================================ ======================================================================
+
+4.7 Regression runs
+-------------------
+
+``make regress`` runs the entries of dv/regress.list outside CI, with the
+runner, the pass rules and the known failing list of ``make test``. Each of
+its tests repeats a check that a test of make test already makes, at another
+seed or on another build of the same RTL. None of them is the only test of a
+cover point of section 3, of a finding of the design review or of a measured
+target, and ``make coverage`` passes on the data of the tests that remain in
+make test. The top-level cases run on the model that make test builds in
+build/top, with coverage, so neither target rebuilds the model of the other.
+Results, times and data files go to build/regress, which make coverage does
+not read.
+
+The tests of make regress are listed in the following table with the tests of
+make test that make the same checks.
+
+======================== ==========================================================
+Test                     Same check in make test
+======================== ==========================================================
+top-model                top-model, whose build make regress finds up to date when
+                         make test has run first
+top-random_5, 8, 9, 13,  top-random_3, and the directed cases of the features that
+15, 16, 21 and 25        they draw (for example top-eye_toggle, top-restart_disp_en,
+                         top-err_tile_data, top-err_header and top-err_layer_rows)
+unit-axi_fill_seed2      unit-axi_fill
+unit-axi_fill_seed3      unit-axi_fill
+top-model_macro          top-model_reduced, with the macro mapping of the RAM
+                         wrappers checked by unit-ram_map
+top-counters_macro       top-counters_reduced and unit-ram_map
+======================== ==========================================================
 
 5. Proofs and Models
 ====================
