@@ -339,10 +339,10 @@ make lint test coverage mutants
 Elaboration runs beside the other targets because it takes a few minutes on
 one core and shares nothing with them. Every Verilator build goes through
 ccache when it is installed. `make test` builds the top-level model once as
-its own step, and beside it the reduced model (PA_REDUCED) and the reduced
-model with its RAMs built from SRAM macros for three window cases, runs unit
-tests meanwhile and then starts the longest tests first. Top-level cases that need no full frame run a 256-line window or one
-or two frames, and each says why in its file. `make test` prints the elapsed
+its own step, and beside it the reduced model (PA_REDUCED) for two window
+cases, runs unit tests meanwhile and then starts the longest tests first.
+Top-level cases that need no full frame run a 256-line window or one or two
+frames, and each says why in its file. `make test` prints the elapsed
 and CPU seconds of every test at the end and writes them to
 build/test/times.tsv. The test models carry line, branch and cover-point
 coverage, so `make coverage` reads the data files of the last `make test`
@@ -356,6 +356,24 @@ In the runs below 34 were killed, and m010 and m028 are waived as equivalent
 with the reason in their rows. `make formal` runs the SymbiYosys proofs at
 reduced sizes beside them, and each property also runs as a concurrent
 assertion in a bound checker in make test.
+
+`make regress` runs dv/regress.list outside CI, with the runner, the pass
+rules and the known failing list of `make test`. It holds eight of the nine
+random cases, the second and third seeds of unit-axi_fill, and the reduced
+model with its RAMs built from SRAM macros together with its window case
+(top-counters_macro). Each repeats a check that make test makes with
+top-random_3, unit-axi_fill, top-counters_reduced or unit-ram_map, as section
+4.7 of the test plan lists. Its top-level cases run on the model of make test
+in build/top with coverage on, so after a make test it builds nothing new, and
+its results and times go to build/regress. These tests were moved out of make
+test to keep CI on 2 cores near an hour. Pinned to 2 cores of the 8-core
+machine beside layouts, syntheses and other builds, make test of all 85 tests
+from an empty build folder took 3,642 s wall and 5,478 CPU seconds (tree
+1f84b36), of which the tests now in make regress took 578 CPU seconds, and
+make mutants then took 925 s wall and 1,661 CPU seconds. make regress took
+126 s wall and 232 CPU seconds after it, and all 13 entries passed. In that
+make test model-selftest failed because SciPy was missing on the machine, and
+it passed once SciPy was installed.
 
 The CI times are listed in the following table.
 
