@@ -290,9 +290,6 @@ K-25  Valid after DISP_EN falls excused at the top The top-level timing referenc
                                                    fault is caught by the geometry checker
                                                    bound into the display timing
                                                    (pa_disp_cfg_chk), not by a top-level case
-K-26  RAM macro table written twice                The table that maps RAM shapes onto the
-                                                   SRAM macros is written twice, in pa_ram_sp
-                                                   and in pa_ram_dc
 K-27  Testbench rules that can be weaker or fail   The top-level testbench requires at least
       by chance                                    one EXOKAY answer per client when a case
                                                    asks for EXOKAY beats, which can fail by
