@@ -611,7 +611,7 @@ top-random_N             nine cases written by                          exact, o
 4.2 Reduced build
 -----------------
 
-Three cases run on models built with PA_REDUCED, one of them with every RAM
+Four cases run on models built with PA_REDUCED, one of them with every RAM
 wrapper above 4,096 bits built from its SRAM macros (the SYNTHESIS define and
 the macro models of the RAM mapping bench), as listed in the following
 table. The macro-built case and its model build run in make regress.
@@ -623,6 +623,13 @@ top-counters_reduced     256 x 256 window at 64 of 65 clocks,           exact, c
                          PREFETCH.LEAD 8, roll 8 and -8 at scale 0.8    reduced caches
                          and 1.3 on raw tiles, roll -7 and 4 on mixed
                          tiles, two frames
+top-counters_gates       one frame of a 256 x 32 window at 64 of 65     exact, counters, counter clear, interrupts
+                         clocks with 28 blanking lines, PREFETCH.LEAD   and debug reads of the reduced caches
+                         8, raw tiles at roll 8 scale 0.8 (eye 0),
+                         mixed tiles with a border color at roll -6
+                         scale 1.2 (eye 1), latency 150 ns to 1 us
+                         with reordering, the window case of the
+                         netlist (section 4.7)
 top-layer_mesh_reduced   two layers and a lens mesh of 4-line cells,    exact_or_underflow, counters and debug reads
                          outside the reduced envelope
 top-counters_macro       as top-counters_reduced, RAM wrappers built    as top-counters_reduced
