@@ -629,7 +629,7 @@ top-counters_gates       one frame of a 256 x 32 window at 64 of 65     exact, c
                          mixed tiles with a border color at roll -6
                          scale 1.2 (eye 1), latency 150 ns to 1 us
                          with reordering, the window case of the
-                         netlist (section 4.7)
+                         netlist (section 4.8)
 top-layer_mesh_reduced   two layers and a lens mesh of 4-line cells,    exact_or_underflow, counters and debug reads
                          outside the reduced envelope
 top-counters_macro       as top-counters_reduced, RAM wrappers built    as top-counters_reduced
@@ -828,6 +828,47 @@ top-model_macro          top-model_reduced, with the macro mapping of the RAM
                          wrappers checked by unit-ram_map
 top-counters_macro       top-counters_reduced and unit-ram_map
 ======================== ==========================================================
+
+4.8 Gate-level tests
+--------------------
+
+``make gates`` (scripts/run_gates.sh) synthesizes pa_lsr_top at the reduced
+build and runs the two tests below on the netlist outside CI. The window step
+runs a top-level case in Verilator with random initial values, with every
+unit module of the netlist in a library of its own and the top-level
+testbench without its bound checkers. The reset step runs
+dv/gates/tb_gates_reset.sv in Icarus on a copy of the netlist in which every
+cell is a UDP derived from its liberty function. Each UDP is first compared
+with the platform's model of its cell, and the RAM macros are models that
+write X wherever an unknown enable or address could write. The tests are
+listed in the following table.
+
+======================== ============================================== ============================================
+Step                     Condition                                      Outcome checked
+======================== ============================================== ============================================
+window                   top-counters_gates on the netlist (GATES_CASE  as top-counters_gates, the first accepted
+                         names another case)                            read that differs from the RTL run of the
+                                                                        case reported
+reset, control run       both resets withheld, outputs checked for 64   at least one control output unknown, so the
+                         core clocks                                    checks can fail
+reset, power_on          both resets from X for 8 clocks of both        the 16 control outputs (pready, pslverr,
+                         domains, an ID read in the first clock after   both interrupts, both ARVALID and RREADY,
+                         the core reset, VERSION, CTRL and an unmapped  both stream valids, frame and line markers)
+                         read, 256 idle clocks                          known in every clock from the end of the
+                                                                        power-on hold, low in reset, read values
+reset, full (default)    power_on, then the display timing of a 16 x    as power_on, AR fields and stream data known
+                         32 window (4 of 48 clocks, 36 lines, lead      when valid, one frame and 32 line markers
+                         96), both shadow sets, a pose per eye, CTRL    per eye, every quad black, POSE_COMMITTED
+                         and one frame of both eyes from an in-order    and POSE_LATCHED0 with the written tag,
+                         responder of zero data                         FRAME_START and SLICE_LATCH set with no
+                                                                        other status bit, both interrupts high,
+                                                                        no underflow, tile and header reads, every
+                                                                        quad of the frame counted
+reset, domains           full, then a display reset alone in an active  as full, streams idle in and after each
+                         line, a frame, a core reset alone with reads   reset, CTRL as specified in the first clock
+                         in flight, the block programmed again and a    after each reset, second frame as the first
+                         second frame
+======================== ============================================== ============================================
 
 5. Proofs and Models
 ====================

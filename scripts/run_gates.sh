@@ -13,7 +13,7 @@ cd "$root"
 
 work=${GATES_WORK:-$root/build/gates}
 top=${GATES_TOP:-pa_lsr_top}
-case_name=${GATES_CASE:-counters_reduced}
+case_name=${GATES_CASE:-counters_gates}
 mem_limit=${GATES_MEM_LIMIT:-8589934592}
 cores=${GATES_CORES:-2}
 jobs=${VERILATOR_JOBS:-2}
@@ -119,9 +119,11 @@ check_models() {
 # Window case on the netlist
 # ============================================================================
 # The case runs in Verilator with random initial values (--x-initial unique
-# and +verilator+rand+reset+2 from run_case.sh), because Icarus would take
-# many hours for two frames of the window. The testbench is that of the RTL
-# cases, without the bound checkers, which name RTL signals.
+# and +verilator+rand+reset+2 from run_case.sh) and the testbench of the RTL
+# cases, without the bound checkers, which name RTL signals. The default
+# case, counters_gates, is one frame of a 256 x 32 window with the counter,
+# interrupt and debug checks on. The netlist model runs about 2 core clocks
+# per second.
 #
 # A flat Verilation of the whole netlist does not fit in memory, and neither
 # does --hierarchical, because every block run of it parses the whole file
@@ -180,12 +182,43 @@ step_window() {
     "session peak $((sum / 1024)) MB"
 
   # Case
+  local status=0
   echo "gates: case $case_name on the netlist"
   run_capped "$work/window_case.peak" /usr/bin/time -o "$work/window_case.time" -f "%e %M" \
-    env "${case_env[@]}" PA_TOP_PREBUILT=1 dv/top/run_case.sh "$case_name" ||
-    fail "case $case_name on the netlist"
-  read -r seconds peak < "$work/window_case.time"
+    env "${case_env[@]}" PA_TOP_PREBUILT=1 dv/top/run_case.sh "$case_name" || status=$?
+  read -r seconds peak < <(tail -1 "$work/window_case.time")
   echo "gates: case ran in $seconds s with a peak of $((peak / 1024)) MB"
+  compare_reads "$build/out/$case_name"
+  [ "$status" -eq 0 ] || fail "case $case_name on the netlist"
+}
+
+# The read logs of the RTL run of the case (make test, or GATES_RTL_OUT)
+# and of the netlist run hold every accepted read with its time, and their
+# first difference is the first clock at which the two models part.
+compare_reads() {
+  local netlist_out=$1 rtl_out=${GATES_RTL_OUT:-$root/build/top_reduced/out/$case_name}
+  local eye line result rtl_log netlist_log
+  for eye in 0 1; do
+    if [ ! -s "$rtl_out/eye${eye}_reads.txt" ] || [ ! -s "$netlist_out/eye${eye}_reads.txt" ]; then
+      echo "gates: no read logs of eye $eye in $rtl_out and $netlist_out to compare"
+      continue
+    fi
+    rtl_log=$rtl_out/eye${eye}_reads.txt
+    netlist_log=$netlist_out/eye${eye}_reads.txt
+    result=$(cmp "$rtl_log" "$netlist_log" 2>&1) && {
+      echo "gates: eye $eye reads equal to the RTL run ($(wc -l < "$netlist_log") reads)"
+      continue
+    }
+    line=$(sed -n 's/.* line \([0-9]*\).*/\1/p' <<< "$result")
+    if [[ "$result" == *EOF* ]]; then
+      echo "gates: eye $eye reads equal to the RTL run for $line reads, where one log ends ($result)"
+    else
+      echo "gates: eye $eye read $line differs from the RTL run (time in ns, frame, line, column," \
+        "ID, address, beats, running):"
+      echo "  RTL     $(sed -n "${line}p" "$rtl_log")"
+      echo "  netlist $(sed -n "${line}p" "$netlist_log")"
+    fi
+  done
 }
 
 # ============================================================================
@@ -208,20 +241,26 @@ step_window() {
 #
 # A control run with both resets withheld must end with unknown outputs,
 # which shows that the checks can fail. The test then releases both resets
-# from X and checks the outputs through register accesses and 256 idle
-# clocks (GATES_RESET_SEQUENCE=power_on, about 5 minutes). The full sequence
-# (full) goes on to stream frames and to reset each domain alone, which
-# takes vvp about 0.5 s per core clock, or hours. GATES_RESET_PREBUILT=1
-# runs the tb.vvp of an earlier build step.
+# from X and checks every control output in every clock from the end of the
+# power-on hold. GATES_RESET_SEQUENCE selects how far it goes, at about
+# 0.5 s of vvp per core clock:
+#   power_on  register accesses and 256 idle clocks (about 350 core clocks)
+#   full      the display timing, both shadow sets, a pose per eye and CTRL,
+#             then one frame of both eyes from the responder, checked for
+#             markers, black quads, the latched pose, interrupts and counters
+#             (about 2,800 core clocks, the default)
+#   domains   full, then each domain reset alone and a second frame (hours)
+# GATES_RESET_PREBUILT=1 runs the tb.vvp of an earlier build step.
 step_reset() {
   local dir=$work/reset seconds peak sum
   local liberty=${GATES_LIBERTY:-$FLOW_HOME/platforms/asap7/lib/NLDM/*RVT_TT*.lib*}
   local gates_macros=${GATES_RESET_MACROS:-$root/dv/gates/pa_gates_macros.sv}
   local udp=$dir/pa_gates_udp.v copy=$dir/netlist_udp.v
   local plusargs=()
-  case ${GATES_RESET_SEQUENCE:-power_on} in
+  case ${GATES_RESET_SEQUENCE:-full} in
     power_on) plusargs=(+power_on_only) ;;
     full) ;;
+    domains) plusargs=(+domain_resets) ;;
     *) fail "unknown reset sequence ${GATES_RESET_SEQUENCE}" ;;
   esac
   [ -s "$netlist" ] || fail "no netlist $netlist, run the synth step first"
@@ -280,7 +319,7 @@ step_reset() {
   status=0
   run_capped "$dir/sim.peak" timeout "$reset_timeout" stdbuf -oL vvp -n "$dir/tb.vvp" \
     "${plusargs[@]}" > "$dir/sim.log" 2>&1 || status=$?
-  grep -E "^reset test|^ERROR|^RESET" "$dir/sim.log" | head -60
+  grep -E "^reset test: [^c]|^ERROR|^RESET" "$dir/sim.log" | head -60
   echo "gates: reset test ran $((SECONDS - start)) s with a session peak of" \
     "$(($(cat "$dir/sim.peak") / 1024)) MB"
   [ "$status" -ne 124 ] || fail "reset test timed out after $reset_timeout s"
