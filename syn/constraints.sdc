@@ -24,12 +24,15 @@ set_clock_groups -asynchronous \
 # ============================================================================
 # Port delays
 # ============================================================================
-# Display-domain ports are the pixel streams (pix*), the display reset and,
-# on the synthesis wrappers, the display timing signals (disp_*). Every other
-# data port is in the core domain.
+# Display-domain ports are the pixel streams (pix0_* and pix1_* at the top,
+# the pix_ stream outputs of the output FIFO), the display reset and, on the
+# synthesis wrappers, the display timing signals (disp_*). Every other data
+# port is in the core domain. The stream names are listed in full, because
+# core ports of other unit wrappers also begin with pix (pixel, pix_out).
 set disp_inputs  {}
 set disp_outputs {}
-foreach port [get_ports -quiet {disp_* pix* rst_disp_n}] {
+foreach port [get_ports -quiet {disp_* pix0_* pix1_* pix_valid pix_data* pix_sof pix_sol pix_eol
+  rst_disp_n}] {
   if {[get_property $port direction] eq "input"} {
     lappend disp_inputs $port
   } else {
