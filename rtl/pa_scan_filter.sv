@@ -215,10 +215,21 @@ module pa_scan_filter
     end
   end
 
+  // The origin is reset although the mask qualifies it, because its column
+  // parity selects the candidates of each half, and the mapped netlist lets
+  // an unknown parity through an empty mask.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      t_tx0 <= '0;
+      t_ty0 <= '0;
+    end else if (s_move) begin
+      t_tx0 <= s_tx0;
+      t_ty0 <= s_ty0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (s_move) begin
-      t_tx0   <= s_tx0;
-      t_ty0   <= s_ty0;
       t_probe <= s_probe;
     end
   end
