@@ -132,8 +132,10 @@ def main():
             sys.exit("gates_hier: module name %s is taken twice" % plain(name))
         module_names[name] = plain(name)
 
+    # A plain port name that is already taken in the module (the RTL may hold
+    # a variable stream_valid beside the port stream.valid) gets a suffix, and
+    # the pins of its instances follow the port map of the child.
     port_maps = {}
-    collisions = []
     for name, body in modules:
         taken = set()
         for line in body:
@@ -143,12 +145,11 @@ def main():
         renamed = {}
         for port in port_names(body):
             if plain(port) != port:
-                if plain(port) in taken or plain(port) in renamed.values():
-                    collisions.append("%s.%s" % (name, port))
-                renamed[port] = plain(port)
+                new_name = plain(port)
+                while new_name in taken or new_name in renamed.values():
+                    new_name += "_port"
+                renamed[port] = new_name
         port_maps[name] = renamed
-    if collisions:
-        sys.exit("gates_hier: renamed ports collide: %s" % " ".join(collisions[:10]))
 
     # ========================================================================
     # Module files
@@ -165,15 +166,17 @@ def main():
                 return module_names[escaped]
             if match.start() > 0 and match.string[match.start() - 1] == ".":
                 # Pin of a unit instance, named as its port is in the copy
-                return plain(escaped)
+                return port_maps[current_child].get(escaped, plain(escaped))
             return own_ports.get(escaped, match.group(0))
 
         text = []
         in_unit = False
+        current_child = None
         for line in body:
             match = INSTANCE.match(line)
             if match and unescaped(match.group(1)) in module_names:
-                child = module_names[unescaped(match.group(1))]
+                current_child = unescaped(match.group(1))
+                child = module_names[current_child]
                 if child not in used:
                     used.append(child)
                 in_unit = True
