@@ -45,6 +45,12 @@ shopt -s nullglob
 cell_models=("$cells"/*RVT*.v "$cells"/empty.v)
 shopt -u nullglob
 [ ${#cell_models[@]} -gt 1 ] || fail "no ASAP7 cell models in $cells"
+# The window case replaces the platform's flop models by syn/gates/pa_gates_dff.v
+window_models=("$root/syn/gates/pa_gates_dff.v")
+for model in "${cell_models[@]}"; do
+  [[ $model == *_SEQ_* ]] || window_models+=("$model")
+done
+models=("${cell_models[@]}")
 [ -f "$macro_models" ] || fail "missing RAM macro models $macro_models"
 
 flow=(make --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/gates/config.mk"
@@ -108,7 +114,7 @@ check_models() {
   local missing
   missing=$(comm -23 \
     <(grep -E '^ +\\?[^ ]+ +[^ ]+ +\($' "$netlist" | awk '{ sub(/^\\/, "", $1); print $1 }' | sort -u) \
-    <({ grep -ohE '^ *module +\\?[^ (;]+' "$netlist" "${cell_models[@]}" "$macro_models" |
+    <({ grep -ohE '^ *module +\\?[^ (;]+' "$netlist" "${models[@]}" "$macro_models" |
         awk '{ sub(/^\\/, "", $2); print $2 }'
       grep -ohE 'PA_(SP|RF)_MODEL\([A-Za-z0-9_]+' "$macro_models" | sed 's/.*(//'
     } | sort -u))
@@ -141,6 +147,7 @@ step_window() {
     --timescale 1ps/1ps "$defines")
   local seconds peak sum
   [ -s "$netlist" ] || fail "no netlist $netlist, run the synth step first"
+  models=("${window_models[@]}")
   check_models
   /usr/bin/python3 scripts/gates_hier.py --top "$top" "$netlist" "$hier" > "$work/hier.log" 2>&1 ||
     { cat "$work/hier.log"; fail "renamed netlist copy, see $work/hier.log"; }
@@ -150,7 +157,7 @@ step_window() {
   echo "gates: building the unit libraries in $hier/lib"
   run_capped "$work/window_lib.peak" /usr/bin/time -o "$work/window_lib.time" -f "%e %M" \
     make --no-print-directory -f "$hier/blocks.mk" -j "$jobs" \
-    BLOCK_FLAGS="${block_flags[*]}" SUPPORT_FILES="${cell_models[*]} $macro_models" \
+    BLOCK_FLAGS="${block_flags[*]}" SUPPORT_FILES="${window_models[*]} $macro_models" \
     COMPILE_FLAGS="OPT_FAST=$library_opt OPT_SLOW=-O0 CXX=$library_cxx" \
     > "$work/window_lib.log" 2>&1 ||
     { tail -30 "$work/window_lib.log"; fail "unit libraries, see $work/window_lib.log"; }
@@ -167,7 +174,7 @@ step_window() {
     grep -v '^-f ' dv/top/top.f
     cat "$hier/top.f"
     echo "$macro_models"
-    printf '%s\n' "${cell_models[@]}"
+    printf '%s\n' "${window_models[@]}"
   } > "$list"
   local case_env=(PA_TOP_FILELIST="$list" PA_TOP_BUILD="$build" PA_TOP_DEFINES="$defines"
     PA_COVERAGE=0 PA_TOP_BUILD_JOBS="$jobs" PA_TOP_TIMEOUT="$window_timeout")
@@ -265,6 +272,7 @@ step_reset() {
   esac
   [ -s "$netlist" ] || fail "no netlist $netlist, run the synth step first"
   command -v iverilog > /dev/null || fail "missing tool iverilog"
+  models=("${cell_models[@]}")
   [ -f "$gates_macros" ] || fail "missing RAM macro models $gates_macros"
   check_models
   mkdir -p "$dir"
