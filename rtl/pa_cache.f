@@ -13,7 +13,6 @@ rtl/pa_tile_gather.sv
 rtl/pa_tile_record.sv
 rtl/pa_tile_lookup.sv
 rtl/pa_tile_dir_pkg.sv
-rtl/pa_dir_slot_if.sv
 rtl/pa_tile_dir_set.sv
 rtl/pa_tile_dir_way.sv
 rtl/pa_tile_dir_slots.sv

@@ -158,39 +158,35 @@ module pa_tile_dir_half
   // ==========================================================================
   // Slot arrays and set copy
   // ==========================================================================
-  pa_dir_slot_if slot_writes ();
-
-  assign slot_writes.done_valid      = done_here;
-  assign slot_writes.done_set        = done_set;
-  assign slot_writes.done_way        = done_way;
-  assign slot_writes.done_error      = fill_done.done_err;
-  assign slot_writes.writeback_valid = pin_here;
-  assign slot_writes.writeback_set   = pin_set;
-  assign slot_writes.writeback_way   = pin_way;
-  assign slot_writes.writeback_seq   = writeback_seq;
-  assign slot_writes.writeback_stamp = epoch;
-  assign slot_writes.write_set       = w_set;
-  assign slot_writes.write_tag       = w_tag;
-  assign slot_writes.write_seq       = w_req.seq;
-  assign slot_writes.write_stamp     = touch_stamp;
-  assign slot_writes.write_demand    = is_demand;
-  assign slot_writes.write_prefetch  = is_prefetch;
-  assign slot_writes.hit_valid       = do_hit;
-  assign slot_writes.hit_way         = hit_way;
-  assign slot_writes.alloc_valid     = do_alloc;
-  assign slot_writes.alloc_way       = victim;
-  assign slot_writes.alloc_ticket    = alloc_ticket;
-
   pa_tile_dir_slots u_slots (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .writes      (slot_writes),
-      .flush       (frame.flush),
-      .select_valid(s_load),
-      .select_set  (s_set),
-      .read_set    (r_set),
-      .read_ways   (r_way),
-      .read_newest (r_newest)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (frame.flush),
+      .select_valid   (s_load),
+      .select_set     (s_set),
+      .read_set       (r_set),
+      .read_ways      (r_way),
+      .read_newest    (r_newest),
+      .done_valid     (done_here),
+      .done_set       (done_set),
+      .done_way       (done_way),
+      .done_error     (fill_done.done_err),
+      .writeback_valid(pin_here),
+      .writeback_set  (pin_set),
+      .writeback_way  (pin_way),
+      .writeback_seq  (writeback_seq),
+      .writeback_stamp(epoch),
+      .write_set      (w_set),
+      .write_tag      (w_tag),
+      .write_seq      (w_req.seq),
+      .write_stamp    (touch_stamp),
+      .write_demand   (is_demand),
+      .write_prefetch (is_prefetch),
+      .hit_valid      (do_hit),
+      .hit_way        (hit_way),
+      .alloc_valid    (do_alloc),
+      .alloc_way      (victim),
+      .alloc_ticket   (alloc_ticket)
   );
 
   // ==========================================================================

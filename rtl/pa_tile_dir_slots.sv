@@ -14,15 +14,34 @@ module pa_tile_dir_slots
   import pa_pkg::*;
   import pa_cache_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-           pa_dir_slot_if                  writes,
-    input  logic                           flush,
-    input  logic                           select_valid,
-    input  set_t                           select_set,
-    output set_t                           read_set,
-    output dir_slot_t     [CACHE_WAYS-1:0] read_ways,
-    output way_t                           read_newest
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       flush,
+    input  logic                       select_valid,
+    input  set_t                       select_set,
+    output set_t                       read_set,
+    output dir_slot_t [CACHE_WAYS-1:0] read_ways,
+    output way_t                       read_newest,
+    input  logic                       done_valid,
+    input  set_t                       done_set,
+    input  way_t                       done_way,
+    input  logic                       done_error,
+    input  logic                       writeback_valid,
+    input  set_t                       writeback_set,
+    input  way_t                       writeback_way,
+    input  seq_t                       writeback_seq,
+    input  stamp_t                     writeback_stamp,
+    input  set_t                       write_set,
+    input  tag_t                       write_tag,
+    input  seq_t                       write_seq,
+    input  stamp_t                     write_stamp,
+    input  logic                       write_demand,
+    input  logic                       write_prefetch,
+    input  logic                       hit_valid,
+    input  way_t                       hit_way,
+    input  logic                       alloc_valid,
+    input  way_t                       alloc_way,
+    input  ticket_t                    alloc_ticket
 );
 
   typedef logic [CACHE_WAYS-1:0] way_mask_t;
@@ -47,6 +66,10 @@ module pa_tile_dir_slots
   // ==========================================================================
   // Set select and newest allocation
   // ==========================================================================
+  logic                  copy_done;
+  logic                  copy_writeback;
+  logic                  copy_hit;
+  logic                  copy_alloc;
   way_t [CACHE_SETS-1:0] set_newest;
 
   pa_tile_dir_set u_set (
@@ -57,18 +80,18 @@ module pa_tile_dir_slots
       .select_set     (select_set),
       .read_set       (read_set),
       .read_newest    (read_newest),
-      .done_valid     (writes.done_valid),
-      .done_set       (writes.done_set),
-      .writeback_valid(writes.writeback_valid),
-      .writeback_set  (writes.writeback_set),
-      .write_set      (writes.write_set),
-      .hit_valid      (writes.hit_valid),
-      .alloc_valid    (writes.alloc_valid),
-      .alloc_way      (writes.alloc_way),
-      .copy_done      (writes.copy_done),
-      .copy_writeback (writes.copy_writeback),
-      .copy_hit       (writes.copy_hit),
-      .copy_alloc     (writes.copy_alloc),
+      .done_valid     (done_valid),
+      .done_set       (done_set),
+      .writeback_valid(writeback_valid),
+      .writeback_set  (writeback_set),
+      .write_set      (write_set),
+      .hit_valid      (hit_valid),
+      .alloc_valid    (alloc_valid),
+      .alloc_way      (alloc_way),
+      .copy_done      (copy_done),
+      .copy_writeback (copy_writeback),
+      .copy_hit       (copy_hit),
+      .copy_alloc     (copy_alloc),
       .st_newest      (set_newest)
   );
 
@@ -90,27 +113,47 @@ module pa_tile_dir_slots
     stamp_t      [CACHE_SETS-1:0] way_stamp;
     logic        [CACHE_SETS-1:0] way_pf_fill;
 
-    // The bus goes to the ways without a modport select, because Verilator
-    // 5.052 binds a select on a generic interface port to the bus of another
-    // half.
     pa_tile_dir_way u_way (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .writes      (writes),
-        .flush       (flush),
-        .way         (way_t'(w)),
-        .select_valid(select_valid),
-        .select_set  (select_set),
-        .read_way    (read_ways[w]),
-        .st_state    (way_state),
-        .st_pin_valid(way_pin_valid),
-        .st_held     (way_held),
-        .st_pref     (way_pref),
-        .st_tag      (way_tag),
-        .st_ticket   (way_ticket),
-        .st_pin      (way_pin),
-        .st_stamp    (way_stamp),
-        .st_pf_fill  (way_pf_fill)
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .flush          (flush),
+        .way            (way_t'(w)),
+        .select_valid   (select_valid),
+        .select_set     (select_set),
+        .read_way       (read_ways[w]),
+        .done_valid     (done_valid),
+        .done_set       (done_set),
+        .done_way       (done_way),
+        .done_error     (done_error),
+        .writeback_valid(writeback_valid),
+        .writeback_set  (writeback_set),
+        .writeback_way  (writeback_way),
+        .writeback_seq  (writeback_seq),
+        .writeback_stamp(writeback_stamp),
+        .write_set      (write_set),
+        .write_tag      (write_tag),
+        .write_seq      (write_seq),
+        .write_stamp    (write_stamp),
+        .write_demand   (write_demand),
+        .write_prefetch (write_prefetch),
+        .hit_valid      (hit_valid),
+        .hit_way        (hit_way),
+        .alloc_valid    (alloc_valid),
+        .alloc_way      (alloc_way),
+        .alloc_ticket   (alloc_ticket),
+        .copy_done      (copy_done),
+        .copy_writeback (copy_writeback),
+        .copy_hit       (copy_hit),
+        .copy_alloc     (copy_alloc),
+        .st_state       (way_state),
+        .st_pin_valid   (way_pin_valid),
+        .st_held        (way_held),
+        .st_pref        (way_pref),
+        .st_tag         (way_tag),
+        .st_ticket      (way_ticket),
+        .st_pin         (way_pin),
+        .st_stamp       (way_stamp),
+        .st_pf_fill     (way_pf_fill)
     );
 
     for (genvar s = 0; s < CACHE_SETS; s++) begin : g_set

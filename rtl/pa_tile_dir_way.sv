@@ -11,18 +11,45 @@ module pa_tile_dir_way
   import pa_pkg::*;
   import pa_cache_pkg::*;
 (
-    input logic              clk,
-    input logic              rst_n,
-          pa_dir_slot_if.way writes,
-    input logic              flush,
-    input way_t              way,
+    input  logic        clk,
+    input  logic        rst_n,
+    input  logic        flush,
+    input  way_t        way,
 
     // ========================================================================
     // Set select and copy
     // ========================================================================
-    input  logic      select_valid,
-    input  set_t      select_set,
-    output dir_slot_t read_way,
+    input  logic        select_valid,
+    input  set_t        select_set,
+    output dir_slot_t   read_way,
+
+    // ========================================================================
+    // Writes of this clock, and whether each falls in the set of the copy
+    // ========================================================================
+    input  logic        done_valid,
+    input  set_t        done_set,
+    input  way_t        done_way,
+    input  logic        done_error,
+    input  logic        writeback_valid,
+    input  set_t        writeback_set,
+    input  way_t        writeback_way,
+    input  seq_t        writeback_seq,
+    input  stamp_t      writeback_stamp,
+    input  set_t        write_set,
+    input  tag_t        write_tag,
+    input  seq_t        write_seq,
+    input  stamp_t      write_stamp,
+    input  logic        write_demand,
+    input  logic        write_prefetch,
+    input  logic        hit_valid,
+    input  way_t        hit_way,
+    input  logic        alloc_valid,
+    input  way_t        alloc_way,
+    input  ticket_t     alloc_ticket,
+    input  logic        copy_done,
+    input  logic        copy_writeback,
+    input  logic        copy_hit,
+    input  logic        copy_alloc,
 
     // ========================================================================
     // Slot arrays of this way, for the checkers
@@ -46,10 +73,10 @@ module pa_tile_dir_way
   logic hit_here;
   logic alloc_here;
 
-  assign done_here      = writes.done_valid && (writes.done_way == way);
-  assign writeback_here = writes.writeback_valid && (writes.writeback_way == way);
-  assign hit_here       = writes.hit_valid && (writes.hit_way == way);
-  assign alloc_here     = writes.alloc_valid && (writes.alloc_way == way);
+  assign done_here      = done_valid && (done_way == way);
+  assign writeback_here = writeback_valid && (writeback_way == way);
+  assign hit_here       = hit_valid && (hit_way == way);
+  assign alloc_here     = alloc_valid && (alloc_way == way);
 
   // ==========================================================================
   // Set select
@@ -75,35 +102,35 @@ module pa_tile_dir_way
 
   always_comb begin
     copy_next = select_valid ? selected : read_way;
-    if (writes.copy_done && (writes.done_way == way)) begin
-      copy_next.state = writes.done_error ? SLOT_ERROR : SLOT_VALID;
+    if (copy_done && (done_way == way)) begin
+      copy_next.state = done_error ? SLOT_ERROR : SLOT_VALID;
     end
-    if (writes.copy_writeback && (writes.writeback_way == way)) begin
+    if (copy_writeback && (writeback_way == way)) begin
       copy_next.pin_valid = 1'b1;
       copy_next.held      = 1'b0;
-      copy_next.pin       = writes.writeback_seq;
-      copy_next.stamp     = writes.writeback_stamp;
+      copy_next.pin       = writeback_seq;
+      copy_next.stamp     = writeback_stamp;
     end
-    if (writes.copy_hit && (writes.hit_way == way)) begin
-      copy_next.stamp = writes.write_stamp;
-      if (writes.write_demand) begin
+    if (copy_hit && (hit_way == way)) begin
+      copy_next.stamp = write_stamp;
+      if (write_demand) begin
         copy_next.pin_valid = 1'b1;
         copy_next.held      = 1'b1;
         copy_next.pref      = 1'b0;
-        copy_next.pin       = writes.write_seq;
+        copy_next.pin       = write_seq;
       end
     end
-    if (writes.copy_alloc && (writes.alloc_way == way)) begin
+    if (copy_alloc && (alloc_way == way)) begin
       copy_next.state     = SLOT_PENDING;
-      copy_next.tag       = writes.write_tag;
-      copy_next.ticket    = writes.alloc_ticket;
-      copy_next.pin_valid = writes.write_demand;
-      copy_next.held      = writes.write_demand;
-      copy_next.pref      = writes.write_prefetch;
-      copy_next.pf_fill   = writes.write_prefetch;
-      copy_next.stamp     = writes.write_stamp;
-      if (writes.write_demand) begin
-        copy_next.pin = writes.write_seq;
+      copy_next.tag       = write_tag;
+      copy_next.ticket    = alloc_ticket;
+      copy_next.pin_valid = write_demand;
+      copy_next.held      = write_demand;
+      copy_next.pref      = write_prefetch;
+      copy_next.pf_fill   = write_prefetch;
+      copy_next.stamp     = write_stamp;
+      if (write_demand) begin
+        copy_next.pin = write_seq;
       end
     end
   end
@@ -132,49 +159,49 @@ module pa_tile_dir_way
       end
     end else begin
       if (done_here) begin
-        st_state[writes.done_set] <= writes.done_error ? SLOT_ERROR : SLOT_VALID;
+        st_state[done_set] <= done_error ? SLOT_ERROR : SLOT_VALID;
       end
 
       if (writeback_here) begin
-        st_pin_valid[writes.writeback_set] <= 1'b1;
-        st_held[writes.writeback_set]      <= 1'b0;
+        st_pin_valid[writeback_set] <= 1'b1;
+        st_held[writeback_set]      <= 1'b0;
       end
 
-      if (hit_here && writes.write_demand) begin
-        st_pin_valid[writes.write_set] <= 1'b1;
-        st_held[writes.write_set]      <= 1'b1;
-        st_pref[writes.write_set]      <= 1'b0;
+      if (hit_here && write_demand) begin
+        st_pin_valid[write_set] <= 1'b1;
+        st_held[write_set]      <= 1'b1;
+        st_pref[write_set]      <= 1'b0;
       end
 
       if (alloc_here) begin
-        st_state[writes.write_set]     <= SLOT_PENDING;
-        st_pin_valid[writes.write_set] <= writes.write_demand;
-        st_held[writes.write_set]      <= writes.write_demand;
-        st_pref[writes.write_set]      <= writes.write_prefetch;
+        st_state[write_set]     <= SLOT_PENDING;
+        st_pin_valid[write_set] <= write_demand;
+        st_held[write_set]      <= write_demand;
+        st_pref[write_set]      <= write_prefetch;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (writeback_here) begin
-      st_pin[writes.writeback_set]   <= writes.writeback_seq;
-      st_stamp[writes.writeback_set] <= writes.writeback_stamp;
+      st_pin[writeback_set]   <= writeback_seq;
+      st_stamp[writeback_set] <= writeback_stamp;
     end
 
     if (hit_here) begin
-      st_stamp[writes.write_set] <= writes.write_stamp;
-      if (writes.write_demand) begin
-        st_pin[writes.write_set] <= writes.write_seq;
+      st_stamp[write_set] <= write_stamp;
+      if (write_demand) begin
+        st_pin[write_set] <= write_seq;
       end
     end
 
     if (alloc_here) begin
-      st_tag[writes.write_set]     <= writes.write_tag;
-      st_ticket[writes.write_set]  <= writes.alloc_ticket;
-      st_pf_fill[writes.write_set] <= writes.write_prefetch;
-      st_stamp[writes.write_set]   <= writes.write_stamp;
-      if (writes.write_demand) begin
-        st_pin[writes.write_set] <= writes.write_seq;
+      st_tag[write_set]     <= write_tag;
+      st_ticket[write_set]  <= alloc_ticket;
+      st_pf_fill[write_set] <= write_prefetch;
+      st_stamp[write_set]   <= write_stamp;
+      if (write_demand) begin
+        st_pin[write_set] <= write_seq;
       end
     end
   end

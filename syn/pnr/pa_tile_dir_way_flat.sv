@@ -49,36 +49,6 @@ module pa_tile_dir_way_flat
     input logic    copy_alloc
 );
 
-  // ==========================================================================
-  // Slot writes
-  // ==========================================================================
-  pa_dir_slot_if writes ();
-
-  assign writes.done_valid      = done_valid;
-  assign writes.done_set        = done_set;
-  assign writes.done_way        = done_way;
-  assign writes.done_error      = done_error;
-  assign writes.writeback_valid = writeback_valid;
-  assign writes.writeback_set   = writeback_set;
-  assign writes.writeback_way   = writeback_way;
-  assign writes.writeback_seq   = writeback_seq;
-  assign writes.writeback_stamp = writeback_stamp;
-  assign writes.write_set       = write_set;
-  assign writes.write_tag       = write_tag;
-  assign writes.write_seq       = write_seq;
-  assign writes.write_stamp     = write_stamp;
-  assign writes.write_demand    = write_demand;
-  assign writes.write_prefetch  = write_prefetch;
-  assign writes.hit_valid       = hit_valid;
-  assign writes.hit_way         = hit_way;
-  assign writes.alloc_valid     = alloc_valid;
-  assign writes.alloc_way       = alloc_way;
-  assign writes.alloc_ticket    = alloc_ticket;
-  assign writes.copy_done       = copy_done;
-  assign writes.copy_writeback  = copy_writeback;
-  assign writes.copy_hit        = copy_hit;
-  assign writes.copy_alloc      = copy_alloc;
-
   // The slot arrays are read by the checkers only.
   slot_state_e [CACHE_SETS-1:0] st_state;
   logic        [CACHE_SETS-1:0] st_pin_valid;
@@ -94,23 +64,46 @@ module pa_tile_dir_way_flat
   // Way
   // ==========================================================================
   pa_tile_dir_way u_way (
-      .clk         (clk_core),
-      .rst_n       (rst_core_n),
-      .writes      (writes),
-      .flush       (flush),
-      .way         (way),
-      .select_valid(select_valid),
-      .select_set  (select_set),
-      .read_way    (read_way),
-      .st_state    (st_state),
-      .st_pin_valid(st_pin_valid),
-      .st_held     (st_held),
-      .st_pref     (st_pref),
-      .st_tag      (st_tag),
-      .st_ticket   (st_ticket),
-      .st_pin      (st_pin),
-      .st_stamp    (st_stamp),
-      .st_pf_fill  (st_pf_fill)
+      .clk            (clk_core),
+      .rst_n          (rst_core_n),
+      .flush          (flush),
+      .way            (way),
+      .select_valid   (select_valid),
+      .select_set     (select_set),
+      .read_way       (read_way),
+      .done_valid     (done_valid),
+      .done_set       (done_set),
+      .done_way       (done_way),
+      .done_error     (done_error),
+      .writeback_valid(writeback_valid),
+      .writeback_set  (writeback_set),
+      .writeback_way  (writeback_way),
+      .writeback_seq  (writeback_seq),
+      .writeback_stamp(writeback_stamp),
+      .write_set      (write_set),
+      .write_tag      (write_tag),
+      .write_seq      (write_seq),
+      .write_stamp    (write_stamp),
+      .write_demand   (write_demand),
+      .write_prefetch (write_prefetch),
+      .hit_valid      (hit_valid),
+      .hit_way        (hit_way),
+      .alloc_valid    (alloc_valid),
+      .alloc_way      (alloc_way),
+      .alloc_ticket   (alloc_ticket),
+      .copy_done      (copy_done),
+      .copy_writeback (copy_writeback),
+      .copy_hit       (copy_hit),
+      .copy_alloc     (copy_alloc),
+      .st_state       (st_state),
+      .st_pin_valid   (st_pin_valid),
+      .st_held        (st_held),
+      .st_pref        (st_pref),
+      .st_tag         (st_tag),
+      .st_ticket      (st_ticket),
+      .st_pin         (st_pin),
+      .st_stamp       (st_stamp),
+      .st_pf_fill     (st_pf_fill)
   );
 
 endmodule
