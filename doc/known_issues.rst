@@ -290,6 +290,16 @@ K-25  Valid after DISP_EN falls excused at the top The top-level timing referenc
                                                    fault is caught by the geometry checker
                                                    bound into the display timing
                                                    (pa_disp_cfg_chk), not by a top-level case
+K-26  Directory slot writes listed twice           The 19 slot-write ports of one clock are
+                                                   listed in pa_tile_dir_slots and again in
+                                                   pa_tile_dir_way. An interface for them was
+                                                   tried: Verilator 5.052 binds a modport
+                                                   select passed through a generic interface
+                                                   port to the bus of another instance (it
+                                                   broke the set copy of the second half), and
+                                                   the synthesis flow, which keeps the unit
+                                                   hierarchy, refuses a generic interface port
+                                                   on a kept module
 K-27  Testbench rules that can be weaker or fail   The top-level testbench requires at least
       by chance                                    one EXOKAY answer per client when a case
                                                    asks for EXOKAY beats, which can fail by
