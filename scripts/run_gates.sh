@@ -141,6 +141,21 @@ check_models() {
 # wrappers do not parse escaped names, and writes the make rules of the
 # libraries. The top-level model then takes the top module, the wrappers and
 # the libraries, and the case runs on it.
+# The window case's flop model is compared in Icarus with the platform's
+# model over random data that moves away from the clock edge.
+check_flop_model() {
+  local dir=$work/flop
+  mkdir -p "$dir"
+  command -v iverilog > /dev/null || fail "missing tool iverilog"
+  sed 's/^module DFFHQx4_ASAP7_75t_R/module pa_gates_dff_model/' syn/gates/pa_gates_dff.v > "$dir/model.v"
+  iverilog -g2012 -gspecify -o "$dir/flop.vvp" -s tb_gates_dff dv/gates/tb_gates_dff.sv "$dir/model.v" \
+    "$cells"/*_SEQ_RVT*.v > "$dir/flop.log" 2>&1 &&
+    vvp -n "$dir/flop.vvp" >> "$dir/flop.log" 2>&1 ||
+    fail "flop model check, see $dir/flop.log"
+  grep -E "^DFF" "$dir/flop.log" | tail -1
+  grep -q "^DFF PASS" "$dir/flop.log" || fail "flop model differs from the platform's, see $dir/flop.log"
+}
+
 step_window() {
   local list=$work/window.f hier=$work/hier build=$work/window
   local block_flags=(--timing --assert -Wno-fatal --x-assign unique --x-initial unique
@@ -149,6 +164,7 @@ step_window() {
   [ -s "$netlist" ] || fail "no netlist $netlist, run the synth step first"
   models=("${window_models[@]}")
   check_models
+  check_flop_model
   /usr/bin/python3 scripts/gates_hier.py --top "$top" "$netlist" "$hier" > "$work/hier.log" 2>&1 ||
     { cat "$work/hier.log"; fail "renamed netlist copy, see $work/hier.log"; }
   cat "$work/hier.log"
