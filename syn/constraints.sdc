@@ -57,6 +57,9 @@ set output_min_fraction 0.01
 # need no such term, because the unit's own tree delays them by as much as
 # the capturing flop's tree delays its clock.
 set port_clock_latency 150
+if {[info exists ::env(PA_PNR_PORT_LATENCY)]} {
+  set port_clock_latency $::env(PA_PNR_PORT_LATENCY)
+}
 
 set_input_delay  -clock clk_core -max [expr {$core_period * $input_max_fraction}]  $core_inputs
 set_input_delay  -clock clk_core -min [expr {$core_period * $input_min_fraction + $port_clock_latency}] \

@@ -55,6 +55,16 @@ ifeq ($(PA_PNR_UNIT),pa_decomp_row_flat)
 endif
 PA_PNR_UTILIZATION ?= 40
 
+# The tile store's clock reaches its 48 macros through 7 buffer levels
+# against 3 on the other units. With the default 150 ps of launching clock
+# latency, hold repair found 4,206 macro input pins short by up to 519 ps
+# and stopped at its buffer limit. The store's ports carry 600 ps, which
+# stays below the tree latency that the failing run's hold slack implies
+# (about 670 ps).
+ifeq ($(PA_PNR_UNIT),pa_tile_store_flat)
+  export PA_PNR_PORT_LATENCY = 600
+endif
+
 export CORE_UTILIZATION = $(PA_PNR_UTILIZATION)
 export PLACE_DENSITY    = 0.60
 
