@@ -266,13 +266,14 @@ compare_reads() {
 # which shows that the checks can fail. The test then releases both resets
 # from X and checks every control output in every clock from the end of the
 # power-on hold. GATES_RESET_SEQUENCE selects how far it goes, at about
-# 0.5 s of vvp per core clock:
-#   power_on  register accesses and 256 idle clocks (about 350 core clocks)
+# 0.2 s of vvp per core clock:
+#   power_on  register accesses and 256 idle clocks (about 310 core clocks)
 #   full      the display timing, both shadow sets, a pose per eye and CTRL,
 #             then one frame of both eyes from the responder, checked for
 #             markers, black quads, the latched pose, interrupts and counters
-#             (about 2,800 core clocks, the default)
-#   domains   full, then each domain reset alone and a second frame (hours)
+#             (about 2,550 core clocks, the default)
+#   domains   full, then each domain reset alone and a second frame (about
+#             8,100 core clocks)
 # GATES_RESET_PREBUILT=1 runs the tb.vvp of an earlier build step.
 step_reset() {
   local dir=$work/reset seconds peak sum

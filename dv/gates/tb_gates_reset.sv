@@ -309,6 +309,7 @@ module tb_gates_reset;
   // ==========================================================================
 
   int errors = 0;
+  int messages = 0;
   int checks = 0;
   bit core_checking = 1'b0;
   bit disp_checking = 1'b0;
@@ -347,7 +348,8 @@ module tb_gates_reset;
 
   task automatic fail(input string text);
     errors++;
-    if (errors <= ERROR_LIMIT)
+    messages++;
+    if (messages <= ERROR_LIMIT)
       $display("ERROR %0t ps, core clock %0d: %s", $time, core_clock, text);
   endtask
 
@@ -357,22 +359,28 @@ module tb_gates_reset;
   endtask
 
   // The first unknown output is reported with its clock, counted from the
-  // CTRL write as well once that has happened
+  // CTRL write as well once that has happened. Later unknown samples of an
+  // output are counted without a message, so that they do not use up the
+  // messages that other checks need.
   task automatic known_output(input int index, input logic value);
     samples[index]++;
-    if (value !== 1'b0 && value !== 1'b1) begin
-      if (unknown_samples[index] == 0) first_unknown_clock[index] = core_clock;
-      if (first_unknown == "") begin
-        string after;
-        if (ctrl_clock < 0) after = ", before CTRL was written";
-        else after = $sformatf(", %0d core clocks after the CTRL write", core_clock - ctrl_clock);
-        first_unknown = $sformatf("%s at core clock %0d (%0t ps)%s", output_names[index],
-                                  core_clock, $time, after);
-        $display("reset test: first unknown output %s", first_unknown);
-      end
-      unknown_samples[index]++;
+    checks++;
+    if (value === 1'b0 || value === 1'b1) return;
+    if (first_unknown == "") begin
+      string after;
+      if (ctrl_clock < 0) after = ", before CTRL was written";
+      else after = $sformatf(", %0d core clocks after the CTRL write", core_clock - ctrl_clock);
+      first_unknown = $sformatf("%s at core clock %0d (%0t ps)%s", output_names[index], core_clock,
+                                $time, after);
+      $display("reset test: first unknown output %s", first_unknown);
     end
-    known(output_names[index], value);
+    if (unknown_samples[index] == 0) begin
+      first_unknown_clock[index] = core_clock;
+      fail($sformatf("%s is unknown (%b)", output_names[index], value));
+    end else begin
+      errors++;
+    end
+    unknown_samples[index]++;
   endtask
 
   task automatic low(input string name, input logic value, input string when);
@@ -599,9 +607,10 @@ module tb_gates_reset;
   // underflow, the interrupts follow, the frame streamed black quads only
   // and the counters saw reads, headers and every quad of the frame
   task automatic check_frame(input string when, input logic [15:0] tag);
-    logic [31:0] data;
-    logic [31:0] value[2] [5];
-    logic        irq  [2];
+    string        name;
+    logic  [31:0] data;
+    logic  [31:0] value[2] [5];
+    logic         irq  [2];
     irq[0] = irq_eye0;
     irq[1] = irq_eye1;
     for (int eye = 0; eye < 2; eye++) begin
@@ -615,9 +624,12 @@ module tb_gates_reset;
         fail($sformatf("eye %0d IRQ_STATUS %h %s, error or underflow raised", eye, data, when));
       if (irq[eye] !== 1'b1)
         fail($sformatf("irq_eye%0d is %b %s with enabled status bits set", eye, irq[eye], when));
+      // Icarus 13 crashes on an element of a local two-dimensional array
+      // passed as an output argument, so each value goes through data
       for (int k = 0; k < 5; k++) begin
-        apb_read_value(eye_base(eye) + EYE_COUNTER0 + 16'(4 * counter_index(k)), $sformatf(
-                       "eye %0d counter %0d", eye, counter_index(k)), value[eye][k]);
+        name = $sformatf("eye %0d counter %0d", eye, counter_index(k));
+        apb_read_value(eye_base(eye) + EYE_COUNTER0 + 16'(4 * counter_index(k)), name, data);
+        value[eye][k] = data;
       end
       if (value[eye][0] == 0) fail($sformatf("eye %0d FRAMES is 0 %s", eye, when));
       if (value[eye][1] != 0)
