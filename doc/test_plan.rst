@@ -623,10 +623,10 @@ top-counters_reduced     256 x 256 window at 64 of 65 clocks,           exact, c
                          PREFETCH.LEAD 8, roll 8 and -8 at scale 0.8    reduced caches
                          and 1.3 on raw tiles, roll -7 and 4 on mixed
                          tiles, two frames
-top-counters_gates       one frame of a 256 x 32 window at 64 of 65     exact, counters, counter clear, interrupts
-                         clocks with 28 blanking lines, PREFETCH.LEAD   and debug reads of the reduced caches
-                         8, raw tiles at roll 8 scale 0.8 (eye 0),
-                         mixed tiles with a border color at roll -6
+top-counters_gates       one frame of a 256 x 32 window at 64 of 65     exact, counters, counter clear and
+                         clocks with 28 blanking lines, PREFETCH.LEAD   interrupts, the debug reads that start
+                         8, raw tiles at roll 8 scale 0.9 (eye 0),      before the case ends (the MEMORY reads and
+                         mixed tiles with a border color at roll -6     first store slot of eye 0)
                          scale 1.2 (eye 1), latency 150 ns to 1 us
                          with reordering, the window case of the
                          netlist (section 4.8)
