@@ -358,6 +358,21 @@ module tb_gates_reset;
     if (^value === 1'bx) fail($sformatf("%s is unknown (%b)", name, value[7:0]));
   endtask
 
+  // Fields sampled while their valid is high, reported once like the
+  // control outputs and then counted
+  localparam int FIELDS = 4;
+  string field_names[FIELDS] = '{"m0 AR fields", "m1 AR fields", "pix0_data", "pix1_data"};
+  int unknown_fields[FIELDS];
+
+  task automatic known_field(input int index, input logic [255:0] value);
+    checks++;
+    if (^value !== 1'bx) return;
+    if (unknown_fields[index] == 0)
+      fail($sformatf("%s is unknown (%b), reported once", field_names[index], value[7:0]));
+    else errors++;
+    unknown_fields[index]++;
+  endtask
+
   // The first unknown output is reported with its clock, counted from the
   // CTRL write as well once that has happened. Later unknown samples of an
   // output are counted without a message, so that they do not use up the
@@ -403,8 +418,8 @@ module tb_gates_reset;
       known_output(5, m0_rready);
       known_output(6, m1_arvalid);
       known_output(7, m1_rready);
-      if (m0_arvalid === 1'b1) known("m0 AR fields", {m0_araddr, m0_arid, m0_arlen});
-      if (m1_arvalid === 1'b1) known("m1 AR fields", {m1_araddr, m1_arid, m1_arlen});
+      if (m0_arvalid === 1'b1) known_field(0, {m0_araddr, m0_arid, m0_arlen});
+      if (m1_arvalid === 1'b1) known_field(1, {m1_araddr, m1_arid, m1_arlen});
     end
     if (!rst_core_n && (power_on ? core_edges_in_core_reset >= RESET_CLOCKS :
                         core_edges_in_core_reset >= 1)) begin
@@ -429,8 +444,8 @@ module tb_gates_reset;
       known_output(13, pix1_sof);
       known_output(14, pix1_sol);
       known_output(15, pix1_eol);
-      if (pix0_valid === 1'b1) known("pix0_data", pix0_data);
-      if (pix1_valid === 1'b1) known("pix1_data", pix1_data);
+      if (pix0_valid === 1'b1) known_field(2, pix0_data);
+      if (pix1_valid === 1'b1) known_field(3, pix1_data);
       count_stream(0, pix0_valid, pix0_sof, pix0_sol, pix0_eol, pix0_data);
       count_stream(1, pix1_valid, pix1_sof, pix1_sol, pix1_eol, pix1_data);
     end
@@ -475,6 +490,14 @@ module tb_gates_reset;
             unknown_samples[index],
             samples[index],
             first_unknown_clock[index]
+        );
+    end
+    for (int index = 0; index < FIELDS; index++) begin
+      if (unknown_fields[index] > 0)
+        $display(
+            "RESET FIELD  %-12s FAIL, %0d samples unknown",
+            field_names[index],
+            unknown_fields[index]
         );
     end
     if (first_unknown != "") $display("RESET FIRST UNKNOWN %s", first_unknown);
