@@ -230,7 +230,11 @@ K-21  Reduced envelope narrower than full size     At LEAD 8 the reduced window 
                                                    states the reduced envelope as roll up to 8
                                                    degrees. top-counters_reduced (roll 8 and
                                                    -8 at scale 0.8 and 1.3 on raw tiles, and
-                                                   roll -7 and 4 on mixed tiles) passes
+                                                   roll -7 and 4 on mixed tiles) passes. A
+                                                   one-frame 256 x 32 window from a cold cache
+                                                   underflowed at line 9 with roll 8 at scale
+                                                   0.8, so top-counters_gates runs eye 0 at
+                                                   scale 0.9
 K-22  Split units checked by co-simulation         Every unit past 40,000 cells is built from
                                                    sub-units with layout wrappers of their
                                                    own, and the parents hold only wiring and
@@ -312,6 +316,6 @@ K-27  Testbench rules that can be weaker or fail   The top-level testbench requi
                                                    frame has ended, and their header scan then
                                                    checks every line but no longer requires a
                                                    valid one. The shortest random case
-                                                   (top-random_15) ends before its debug check
-                                                   starts
+                                                   (top-random_15, make regress) ends before
+                                                   its debug check starts
 ===== ============================================ ===========================================

@@ -142,16 +142,16 @@ The results are listed in the following table.
 | Decoder rate, raw and incompressible base-plus-residual tiles | 8.00 clocks per tile | 8 or better | unit-decomp |
 | Cache rate at roll 10 degrees, scale 0.8 | 1.000 quads per clock | 1 | unit-cache_rate |
 | Cache rate at 2 texels across, 0.67 down | 0.987 warm, 0.933 cold | 1 | unit-cache_rate (known failing) |
-| AXI R beats per clock at 150 ns to 1 us, seeds 1, 2 and 3 | 0.828, 0.830, 0.826 (0.997 to 0.999 at 150 to 310 ns) | 1 | unit-axi_fill, unit-axi_fill_seed2, unit-axi_fill_seed3 |
-| Tile reads in flight, directed phase behind a full request queue at long latency | 48 at each of seeds 1, 2 and 3 | 48 | unit-axi_fill, unit-axi_fill_seed2, unit-axi_fill_seed3 |
+| AXI R beats per clock at 150 ns to 1 us, seeds 1, 2 and 3 | 0.828, 0.830, 0.826 (0.997 to 0.999 at 150 to 310 ns) | 1 | unit-axi_fill; unit-axi_fill_seed2 and unit-axi_fill_seed3 in make regress |
+| Tile reads in flight, directed phase behind a full request queue at long latency | 48 at each of seeds 1, 2 and 3 | 48 | unit-axi_fill; unit-axi_fill_seed2 and unit-axi_fill_seed3 in make regress |
 | A client presents a mesh or debug ID whose read is outstanding (tile and header IDs by the fill_busy proof) | the request waits for the last beat, other clients are granted (65 to 90 held requests per seed) | as specified | unit-axi_fill |
 | Recent-table write-back in the select clock of a prefetch and of a demand lookup of that set, same way and other way | 4 cases pass, each cover point hit; with the forward removed in a copy, 3 of the 4 fail on their outcome and the directory checker fails | as specified | unit-cache (writeback_select) |
 | Demand and prefetch of two tiles of one set in consecutive clocks, both orders | 36 clocks of a prefetch held behind a demand allocation, 16 of a demand held behind a prefetch allocation, every quad exact | both orders reached, exact | unit-cache (demand_prefetch_set) |
 | Ticket counter back at the ticket of a queued record (65,546 fills through the prefetch port) | the record waits for the fill of the reissued ticket and samples its own tile | as specified | unit-cache_wrap |
 | Output FIFO entry whose 2-bit frame number has come round, 256 or more quads queued across four quick display restarts | the frame underflows at its first quad, the next frames stream clean | as specified | unit-out_fifo |
 | Reduced build (PA_REDUCED), 256 x 256 window at 64 of 65 clocks, PREFETCH.LEAD 8, roll 8 and -8 at scale 0.8 and 1.3 on raw tiles, roll -7 and 4 on mixed tiles, two frames | every frame bit-exact, no underflow, counters and debug reads as expected | no underflow | top-counters_reduced |
-| Reduced window case with every RAM wrapper above 4,096 bits built from its SRAM macros | every frame bit-exact, no underflow, counters and debug reads as expected | no underflow | top-counters_macro |
-| Nine constrained-random cases (sizes, sources, poses, lens meshes, layers, shadow writes, AXI latency and reordering, errors, toggles, restarts) inside the specified envelope | every frame as the model expects, counters, interrupt status and debug reads as the memory model and the testbench count | as specified | top-random_3 to top-random_25 |
+| Reduced window case with every RAM wrapper above 4,096 bits built from its SRAM macros | every frame bit-exact, no underflow, counters and debug reads as expected | no underflow | top-counters_macro (make regress) |
+| Nine constrained-random cases (sizes, sources, poses, lens meshes, layers, shadow writes, AXI latency and reordering, errors, toggles, restarts) inside the specified envelope | every frame as the model expects, counters, interrupt status and debug reads as the memory model and the testbench count | as specified | top-random_3; top-random_5 to top-random_25 in make regress |
 | Reference model against SciPy map_coordinates (order 1) | 100.0 % identical on 24 random 64 x 64 homographies | within 1 LSB | model-selftest |
 | Cache protocol models (pipeline model with 2 queued quads) | no error, 649,118 and 3,724,963 states | no error | make model |
 | Line and branch points of rtl/ over make test, and the cover points of the test plan | 100.0 % of lines (1,438 of 1,438), 99.8 % of branches (1,078 of 1,080), 93 of 93 cover points hit | 90 %, 90 %, every point | make coverage |
