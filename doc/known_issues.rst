@@ -54,51 +54,30 @@ K-6   Set occupancy above the ways                 make occupancy fails: up to 1
                                                    amplification at 1.004 to 1.079 (make
                                                    release), but a crowded set still costs
                                                    refetches
-K-7   Layout of most units and the gate-level      make synth of the full-size split RTL
-      window case                                  passed with no negative slack (one eye and
-                                                   the shared units apart, the whole top not
-                                                   synthesized). make pnr has laid out 21 of
-                                                   the 61 unit wrappers with the current
-                                                   constraints, every one clean, and 40 have
-                                                   no layout. Most of them were never reached,
-                                                   because each layout takes 20 minutes to
-                                                   three hours on this machine beside other
-                                                   work. Two attempts at pa_tile_window_flat
-                                                   ran out of memory in detailed route (under
-                                                   a 6 GB share, and at 4.7 GB resident when
-                                                   the machine ran out), pa_fill_ring_flat ran
-                                                   out at 3.2 GB, pa_layer_fetch_flat at 6 GB,
-                                                   and pa_shared_flat twice under a 9 GB cap
-                                                   with the earlier constraints.
-                                                   pa_tile_dir_write_flat and
-                                                   pa_scan_walk_flat stopped at pin placement
-                                                   on dies too small for their ports, and
-                                                   their larger dies have not run. make gates:
-                                                   the reset test from X passes on the whole
-                                                   reduced netlist (Icarus with cell UDPs
-                                                   derived from liberty, 554 s, 4.3 GB). A
-                                                   longer sequence that enables the block
-                                                   turns m0_arvalid and m1_arvalid unknown
-                                                   about 14 core clocks after CTRL is written,
-                                                   starting at the scan-ahead generator's tile
-                                                   request and mesh read column, and whether
-                                                   that is X pessimism of the netlist or
-                                                   unreset state reaching control is not
-                                                   known. The window case on the netlist (one
-                                                   Verilator library per unit module) agrees
-                                                   with the RTL model at every port for the
-                                                   first 461 core clocks, then each eye issues
-                                                   its second header read 8 clocks early
-                                                   (clock 462 against 470), and both eyes
-                                                   underflow at the start of frame 0 and
-                                                   stream the fallback color. The cause lies
-                                                   inside the eye and has not been found. It
-                                                   does not depend on initial values or on the
-                                                   library wrappers, and the RTL with its RAMs
-                                                   built from macros (top-counters_macro)
-                                                   behaves as the RTL model. The netlist model
-                                                   runs about 2 core clocks per second, so the
-                                                   whole case would take about 7 hours
+K-7   Layout of the units still open               make pnr has laid out 30 of the 61 unit
+                                                   wrappers clean with the current
+                                                   constraints, 3 of them (pa_hdr_cache_flat,
+                                                   pa_tile_dir_fill_flat,
+                                                   pa_scan_box_tile_flat) on the RTL before
+                                                   the RAM wrappers were rewritten, which
+                                                   yosys proved equivalent at every parameter
+                                                   set of the design. The layout table of the
+                                                   README names the 31 that are open. Most
+                                                   were not reached, because the machine held
+                                                   one large layout at a time beside the other
+                                                   work. pa_tile_store_flat stopped in hold
+                                                   repair at its buffer limit and runs again
+                                                   with the launching clock latency of its
+                                                   deeper macro tree. pa_decomp_pixel_flat
+                                                   routed while its output was wrongly timed
+                                                   in the display domain, and with the
+                                                   corrected constraints its input-to-output
+                                                   path misses setup by 508 ps before repair.
+                                                   pa_shared_flat, pa_scan_filter_flat and the
+                                                   other units whose RTL changed have not run
+                                                   on their current RTL, and pa_shared_flat
+                                                   ran out of a 9 GB cap twice with the
+                                                   earlier constraints
 K-8   Retry buffer overflows at full size          release_accuracy (final tree): eye 0
                                                    retried 5,267 dropped prefetches and
                                                    discarded 4,539 reports from a full buffer,
@@ -318,4 +297,22 @@ K-27  Testbench rules that can be weaker or fail   The top-level testbench requi
                                                    valid one. The shortest random case
                                                    (top-random_15, make regress) ends before
                                                    its debug check starts
+K-28  Gate-level flop model and reach              The window case of make gates runs with the
+                                                   project's own model of the flop DFFHQx4,
+                                                   because Verilator 5.052 simulates the
+                                                   platform's model of it wrongly in the
+                                                   reduced netlist (the scan-ahead generator's
+                                                   netlist went wrong at clock 459 of a
+                                                   replayed trace with it and agreed for 1,501
+                                                   clocks with a plain flop). No smaller case
+                                                   was found: a 3-flop shift chain and a 2-bit
+                                                   counter of platform cells simulate
+                                                   correctly. The window case covers one
+                                                   frame, in which the debug checks reach only
+                                                   the memory reads and the first store slot
+                                                   of eye 0, and its comparison of every AXI
+                                                   read with the RTL run was not made in the
+                                                   last run. The reset test's domains sequence
+                                                   (each domain reset alone) has not run on
+                                                   the netlist
 ===== ============================================ ===========================================

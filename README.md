@@ -8,10 +8,14 @@ composites head-locked layers, dithers to the panel depth and streams four
 pixels per display clock to the panel. The core clock is 320 MHz and the
 display clock 232 MHz. The target library is ASAP7 with SRAM macros.
 
-This is release 1.0. The port, register and data-format specification is
-doc/interface.rst, the review findings and the tests that cover them are in
-doc/design_review.rst, and doc/known_issues.rst lists what is still open,
-among it the units without a layout and the gate-level window case.
+This tree is a release candidate and is not yet release 1.0, because make
+pnr has not laid out every unit clean. Of the release checks, make test, make
+coverage, make formal, make mutants, make release and make synth pass as the
+tables below state, and make gates passes (section Layout). The layouts of
+the units marked in the layout table are still open (known issues K-7). The
+port, register and data-format specification is doc/interface.rst, the
+review findings and the tests that cover them are in doc/design_review.rst,
+and doc/known_issues.rst lists what is still open.
 
 ## Block diagram
 
@@ -231,11 +235,11 @@ from the one row that says otherwise.
 
 | Unit | Size | Cells | Result |
 |---|---|---|---|
-| pa_shared_flat | whole | 29,456 | Not run with these constraints. Two earlier attempts ran out of a 9 GB cap in detailed route |
-| pa_decomp_row_flat | row extract of the decoder | 27,388 | Not run |
-| pa_hdr_cache_flat | whole | 26,222 | 4,674.4 um2, 26,969 nets routed and 0 unrouted, 0 DRC violations; setup +321.9 / +820.1 ps, hold +26.8 / +16.7 ps (WC / BC) |
-| pa_persp_div_flat | one divider lane of the coordinate generator | 24,182 | Not run |
-| pa_tile_store_flat | whole, reduced build | 23,299 | Not run |
+| pa_shared_flat | whole | 29,456 | Not run on the current RTL (crossing wrappers of the display timing). Two earlier attempts ran out of a 9 GB cap in detailed route |
+| pa_decomp_row_flat | row extract of the decoder | 15,219 | 1,437.1 um2, 17,278 nets routed and 0 unrouted, 0 DRC violations; setup +182.3 / +696.5 ps, hold +335.4 / +253.7 ps (WC / BC). On a 14 % die, after its 40 % die had no room for its 2,540 port bits |
+| pa_hdr_cache_flat | whole | 26,222 | 4,674.4 um2, 26,969 nets routed and 0 unrouted, 0 DRC violations; setup +321.9 / +820.1 ps, hold +26.8 / +16.7 ps (WC / BC). Laid out on the RTL before the RAM wrappers were rewritten, which yosys proved equivalent to the old ones at every parameter set of the design |
+| pa_persp_div_flat | one divider lane of the coordinate generator | 21,850 | 3,176.1 um2, 21,886 nets routed and 0 unrouted, 0 DRC violations; setup +1,543.1 / +1,932.6 ps, hold +56.6 / +26.2 ps (WC / BC). A first run was ended by the machine running out of memory in detailed route beside other runs |
+| pa_tile_store_flat | whole, reduced build | 23,299 | A first run stopped in clock tree synthesis, where hold repair found 4,206 macro input pins short by up to 519 ps and reached its buffer limit. Its ports now carry 600 ps of launching clock latency. The second run had not ended |
 | pa_tile_gather_flat | gather stage of the lookup | 20,086 | Not run |
 | pa_layer_fetch_flat | whole | 19,490 | An attempt with a share of 6 GB ran out of memory in detailed route. A second run was stopped in global route to free the machine, so it has no result |
 | pa_tile_sched_flat | scheduler of the lookup | 18,714 | Not run |
@@ -261,29 +265,29 @@ from the one row that says otherwise.
 | pa_decomp_tile_flat | tile stage of the decoder | 7,648 | Not run |
 | pa_mesh_records_flat | records of the mesh walk | 7,227 | Not run |
 | pa_hom_w_flat | denominator of the homography | 6,784 | Not run |
-| pa_decomp_pixel_flat | one pixel unpack of the decoder | 6,294 | Not run |
+| pa_decomp_pixel_flat | one pixel unpack of the decoder | 6,294 | Routed, but the constraints then put its output port pixel in the display domain, so no path was timed and the run is no result. The constraints now name the stream ports in full, and with them its input-to-output path misses setup by 508 ps before repair. Not yet run again |
 | pa_counters_flat | whole | 7,562 | 1,105.8 um2, 7,640 nets routed and 0 unrouted, 0 DRC violations; setup +1,444.9 / +1,824.6 ps, hold +98.2 / +50.2 ps (WC / BC) |
-| pa_tile_record_flat | record stage of the lookup | 6,005 | Not run |
-| pa_scan_filter_flat | filter of the request filter | 5,154 | 642.2 um2, 5,377 nets routed and 0 unrouted, 0 DRC violations; setup +750.2 / +1,020.5 ps, hold +78.5 / +46.0 ps (WC / BC) |
-| pa_coord_delay_flat | delay line of the coordinate generator | 4,845 | Not run |
+| pa_tile_record_flat | record stage of the lookup | 7,144 | 1,031.8 um2, 7,933 nets routed and 0 unrouted, 0 DRC violations; setup +1,039.3 / +1,163.8 ps, hold +102.7 / +50.7 ps (WC / BC) |
+| pa_scan_filter_flat | filter of the request filter | 5,154 | Laid out clean on the RTL before the tile-stage origin got its reset (642.2 um2, 0 DRC, setup +750.2 / +1,020.5 ps, hold +78.5 / +46.0 ps). Not yet run on the current RTL |
+| pa_coord_delay_flat | delay line of the coordinate generator | 5,867 | 1,618.0 um2, 6,387 nets routed and 0 unrouted, 0 DRC violations; setup +877.0 / +1,056.0 ps, hold +39.9 / +23.5 ps (WC / BC). A first run ran out of its 3 GB share in detailed route |
 | pa_scan_box_mesh_flat | mesh bounds of the probe box | 4,727 | Not run |
 | pa_tile_dir_way_flat | one way of the directory, reduced build | 4,606 | Not run |
-| pa_tile_dir_read_flat | read stage of the directory, reduced build | 4,588 | Not run |
-| pa_recip_flat | one reciprocal | 4,522 | Not run |
-| pa_bilinear_flat | one bilinear filter of the sampler | 4,212 | Not run |
+| pa_tile_dir_read_flat | read stage of the directory, reduced build | 4,841 | 527.4 um2, 5,410 nets routed and 0 unrouted, 0 DRC violations; setup +72.1 / +726.9 ps, hold +319.0 / +245.5 ps (WC / BC) |
+| pa_recip_flat | one reciprocal | 4,392 | 562.8 um2, 4,426 nets routed and 0 unrouted, 0 DRC violations; setup +1,553.7 / +1,907.5 ps, hold +63.4 / +32.4 ps (WC / BC) |
+| pa_bilinear_flat | one bilinear filter of the sampler | 4,125 | 515.3 um2, 4,165 nets routed and 0 unrouted, 0 DRC violations; setup +1,155.2 / +1,719.6 ps, hold +94.2 / +69.2 ps (WC / BC) |
 | pa_sample_issue_flat | issue stage of the sampler | 5,155 | 694.8 um2, 5,619 nets routed and 0 unrouted, 0 DRC violations; setup +319.4 / +830.2 ps, hold +104.1 / +51.5 ps (WC / BC) |
 | pa_axi_rd_flat | whole | 3,959 | Not run |
 | pa_scan_walk_flat | walk of the scan-ahead generator | 3,930 | Stopped at pin placement, because its 2,008 port bits did not fit the edge of a 40 % die. The larger die that it now has has not run |
-| pa_tile_match_flat | one match lane of the lookup | 3,868 | Not run |
-| pa_out_fifo_flat | whole | 4,242 | 2,818.2 um2, 5,391 nets routed and 0 unrouted, 0 DRC violations; setup +1,029.8 / +1,145.4 ps (core); +2,622.4 / +2,829.2 ps (disp), hold +88.8 / +40.6 ps (core); +91.6 / +12.0 ps (disp) (WC / BC). Run on the RTL before its stream outputs were gated by the display reset, which adds four AND gates at its outputs |
-| pa_coord_ctl_flat | control of the coordinate generator | 3,206 | Not run |
-| pa_tile_dir_write_flat | write stage of the directory, reduced build | 3,066 | Stopped at pin placement, because its 1,375 port bits did not fit the edge of a 40 % die. The larger die that it now has has not run |
+| pa_tile_match_flat | one match lane of the lookup | 3,936 | 489.4 um2, 4,354 nets routed and 0 unrouted, 0 DRC violations; setup +111.6 / +734.6 ps, hold +324.9 / +248.0 ps (WC / BC) |
+| pa_out_fifo_flat | whole | 4,508 | 2,842.6 um2, 5,658 nets routed and 0 unrouted, 0 DRC violations; setup +1,095.2 / +1,178.7 ps (core); +1,579.4 / +1,660.1 ps (disp), hold +91.4 / +42.6 ps (core); +89.2 / +12.6 ps (disp) (WC / BC). Run on the current RTL, with the gray counter and held-bus crossing wrappers |
+| pa_coord_ctl_flat | control of the coordinate generator | 4,241 | 778.9 um2, 4,867 nets routed and 0 unrouted, 0 DRC violations; setup +1,444.9 / +1,847.1 ps, hold +50.6 / +26.5 ps (WC / BC) |
+| pa_tile_dir_write_flat | write stage of the directory, reduced build | 3,650 | 428.5 um2, 4,528 nets routed and 0 unrouted, 0 DRC violations; setup +669.5 / +993.1 ps, hold +94.7 / +43.8 ps (WC / BC). On its 12 % die |
 | pa_mesh_blend_flat | one blend of the mesh walk | 2,933 | 348.3 um2, 2,985 nets routed and 0 unrouted, 0 DRC violations; setup +939.6 / +1,618.9 ps, hold +106.3 / +52.3 ps (WC / BC) |
-| pa_scan_box_tile_flat | tile box of the probe box | 3,297 | 1,668.8 um2, 3,989 nets routed and 0 unrouted, 0 DRC violations; setup +1,408.5 / +1,697.5 ps, hold +51.3 / +4.2 ps (WC / BC) |
+| pa_scan_box_tile_flat | tile box of the probe box | 3,297 | 1,668.8 um2, 3,989 nets routed and 0 unrouted, 0 DRC violations; setup +1,408.5 / +1,697.5 ps, hold +51.3 / +4.2 ps (WC / BC). Laid out on the RTL before the RAM wrappers were rewritten, which yosys proved equivalent to the old ones at every parameter set of the design |
 | pa_dbg_route_flat | whole | 2,950 | 357.3 um2, 3,783 nets routed and 0 unrouted, 0 DRC violations; setup +1,063.5 / +1,165.1 ps, hold +145.6 / +70.7 ps (WC / BC) |
 | pa_sample_taps_flat | one tap set of the sampler | 2,356 | 236.7 um2, 2,751 nets routed and 0 unrouted, 0 DRC violations; setup +699.6 / +998.4 ps, hold +103.1 / +50.7 ps (WC / BC) |
 | pa_tile_dir_ctl_flat | control of the directory | 3,171 | 378.4 um2, 3,735 nets routed and 0 unrouted, 0 DRC violations; setup +941.7 / +1,111.0 ps, hold +104.4 / +51.6 ps (WC / BC) |
-| pa_tile_dir_fill_flat | fill-request merge of the directory, reduced build | 2,054 | 289.1 um2, 2,127 nets routed and 0 unrouted, 0 DRC violations; setup +961.1 / +1,121.1 ps, hold +103.5 / +50.5 ps (WC / BC) |
+| pa_tile_dir_fill_flat | fill-request merge of the directory, reduced build | 2,054 | 289.1 um2, 2,127 nets routed and 0 unrouted, 0 DRC violations; setup +961.1 / +1,121.1 ps, hold +103.5 / +50.5 ps (WC / BC). Laid out on the RTL before the RAM wrappers were rewritten, which yosys proved equivalent to the old ones at every parameter set of the design |
 | pa_coord_sum_flat | one sum lane of the coordinate generator | 2,290 | 331.1 um2, 2,557 nets routed and 0 unrouted, 0 DRC violations; setup +1,574.7 / +1,913.6 ps, hold +105.8 / +51.8 ps (WC / BC) |
 | pa_mesh_lane_step_flat | step control of the mesh lane | 2,729 | 463.5 um2, 3,085 nets routed and 0 unrouted, 0 DRC violations; setup +662.4 / +956.3 ps, hold +56.1 / +30.4 ps (WC / BC) |
 | pa_tile_dir_queue_flat | queue of the directory, reduced build | 1,536 | 221.3 um2, 1,631 nets routed and 0 unrouted, 0 DRC violations; setup +588.8 / +963.8 ps, hold +102.6 / +50.7 ps (WC / BC) |
@@ -299,19 +303,29 @@ counted by yosys with every laid-out child as a black box. The directory's
 ticket counter, prefetch cap, debug port and event counts are laid out as
 pa_tile_dir_ctl.
 
-`make gates` synthesized pa_lsr_top at the reduced build (2,223,706 cells,
-416,599 um2, 4,452 s, peak 5.3 GB). The reset test from X runs this netlist
-in Icarus with every cell written as a UDP derived from its liberty
-function, and every UDP is first compared with the platform's model of its
-cell over all input vectors of 0, 1 and X (75 cell types, 10,842
-comparisons, no difference). Started from X, with both resets held for the
-specified 8 clocks, all 16 control outputs were known in every sampled
-clock after reset (4,135 checks), while with the resets withheld 12 of them
-stayed unknown. The run took 554 s at a peak of 4.3 GB. A longer sequence
-that goes on to enable the block and stream frames turns both ARVALID
-outputs unknown about 14 core clocks after CTRL is written, and the window
-case on the netlist differs from the RTL model from core clock 462, so the
-gate-level window case has no pass (known issues K-7).
+`make gates` synthesized pa_lsr_top of tree cb8193c at the reduced build
+(2,218,154 cells, 416,454 um2, 2,256 s, peak 5.2 GB) and both of its tests
+pass on that netlist. The tests are listed in the following table.
+
+| Step | Simulator | Result | Time and memory |
+|---|---|---|---|
+| Window case top-counters_gates (both eyes, one frame of a 256 x 32 window, 6,176 core clocks, latency 150 ns to 1 us with reordering) | Verilator, one library per unit module (clang++-14, -O0) | both eyes bit-exact, no underflow, counter, interrupt and debug checks passed | libraries 522 s (session peak 4.7 GB), case 72 s (193 MB) |
+| Reset from X, full sequence (both resets, register writes, a pose, CTRL, one frame of a 16 x 32 window of both eyes) | Icarus, every cell a UDP derived from liberty | the 16 control outputs known in every clock after reset (35,435 checks, 0 errors), one frame per eye with its markers, counters and status | build 48 s at 4.3 GB, run 339 s at 1.6 GB |
+| Control run of the reset test, both resets withheld | Icarus | 620 errors, control outputs unknown, as required | 49 s |
+
+The earlier divergence of the window case at core clock 462 came from the
+simulation, not from the netlist. Verilator 5.052 simulates the platform's
+model of the flop DFFHQx4 (the only flop of the netlist) wrongly in this
+netlist. The scan-ahead generator's own netlist, replayed against the RTL's
+port trace, agreed with the RTL for 1,501 clocks with a plain rising-edge
+flop and went wrong at clock 459 with the platform model. The window step
+therefore takes the flop from syn/gates/pa_gates_dff.v, which it first
+compares with the platform model in Icarus over 3,999 clocks. The unknown
+ARVALID of the full reset sequence came from the prefetch filter's tile-stage
+origin, which had no reset and whose parity reached the pick of the cache
+halves in both polarities after mapping. It now has a reset. The window
+case's comparison of every AXI read with the RTL run was not made in this
+run, because the RTL run of the case was not in the same work folder.
 
 ## Repository
 
@@ -396,9 +410,9 @@ Units below 40,000 cells are laid out whole and the larger units as their
 sub-units (the directory parts and the tile store at the reduced build), with
 units past 20,000 cells one at a time within a memory cap of 20 GB.
 `make gates` synthesizes pa_lsr_top at the reduced build with the settings of
-make synth, runs top-counters_reduced on the netlist in Verilator with the
-platform's cell models, built as one library per unit module because a flat
-build of the netlist does not fit in memory, and runs a reset test from X in
-Icarus. These run outside CI. The
+make synth, runs top-counters_gates on the netlist in Verilator with the
+platform's cell models and its own flop model, built as one library per unit
+module because a flat build of the netlist does not fit in memory, and runs
+the reset test from X in Icarus. These run outside CI. The
 Python scripts run on /usr/bin/python3 with Debian's NumPy and SciPy, which
 .ci/run installs.
