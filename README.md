@@ -225,13 +225,15 @@ the directory and the tile store at the reduced build. The units are listed
 in the following table, largest first, with the cell count after layout or,
 where no layout has run, from the flow's synthesis step.
 
-21 of the 61 units have been laid out with the current constraints,
-and every one of them passed, with every net routed, no DRC violation and no
-negative slack. The other units have no layout (known issues K-7). Each
-layout took 20 to 95 minutes below 10,000 cells on this 8-core machine while
-other work ran, and the larger units take one to three hours. Each ran on a
-tree whose RTL and constraints for that unit are the current ones, apart
-from the one row that says otherwise.
+30 of the 61 units have been laid out with the current constraints, and
+every one of them passed, with every net routed, no DRC violation and no
+negative slack. 27 of them ran on their current RTL. The other three ran on
+the RTL before the RAM wrappers were rewritten, which yosys proved equivalent
+to the old ones at every parameter set of the design, and their rows say so.
+The other 31 units have no layout on their current RTL (known issues K-7).
+Units below 10,000 cells took 8 to 60 minutes each on this 8-core machine
+while other work ran, and pa_persp_div_flat (21,850 cells) and
+pa_decomp_row_flat (15,219 cells) took 37 and 67 minutes.
 
 | Unit | Size | Cells | Result |
 |---|---|---|---|
@@ -353,7 +355,7 @@ make lint test coverage mutants
 Elaboration runs beside the other targets because it takes a few minutes on
 one core and shares nothing with them. Every Verilator build goes through
 ccache when it is installed. `make test` builds the top-level model once as
-its own step, and beside it the reduced model (PA_REDUCED) for two window
+its own step, and beside it the reduced model (PA_REDUCED) for three window
 cases, runs unit tests meanwhile and then starts the longest tests first.
 Top-level cases that need no full frame run a 256-line window or one or two
 frames, and each says why in its file. `make test` prints the elapsed
@@ -363,7 +365,7 @@ coverage, so `make coverage` reads the data files of the last `make test`
 instead of simulating again. It fails below 90 % of the line or branch points
 of rtl/, on a missing or unreadable data file and on a cover point of
 doc/test_plan.rst that no test hit. Its exclusions are listed with their
-reasons in dv/coverage/exclusions.txt. `make mutants` applies each of the 36
+reasons in dv/coverage/exclusions.txt. `make mutants` applies each of the 35
 rows of dv/mutants.tsv to a copy of the tree and runs its catching test, and
 it takes a test's pass in make test as the baseline when no source is newer.
 In the runs below 34 were killed, and m010 and m028 are waived as equivalent
