@@ -241,8 +241,8 @@ pa_decomp_row_flat (15,219 cells) took 37 and 67 minutes.
 | pa_decomp_row_flat | row extract of the decoder | 15,219 | 1,437.1 um2, 17,278 nets routed and 0 unrouted, 0 DRC violations; setup +182.3 / +696.5 ps, hold +335.4 / +253.7 ps (WC / BC). On a 14 % die, after its 40 % die had no room for its 2,540 port bits |
 | pa_hdr_cache_flat | whole | 26,222 | 4,674.4 um2, 26,969 nets routed and 0 unrouted, 0 DRC violations; setup +321.9 / +820.1 ps, hold +26.8 / +16.7 ps (WC / BC). Laid out on the RTL before the RAM wrappers were rewritten, which yosys proved equivalent to the old ones at every parameter set of the design |
 | pa_persp_div_flat | one divider lane of the coordinate generator | 21,850 | 3,176.1 um2, 21,886 nets routed and 0 unrouted, 0 DRC violations; setup +1,543.1 / +1,932.6 ps, hold +56.6 / +26.2 ps (WC / BC). A first run was ended by the machine running out of memory in detailed route beside other runs |
-| pa_tile_store_flat | whole, reduced build | 23,299 | A first run stopped in clock tree synthesis, where hold repair found 4,206 macro input pins short by up to 519 ps and reached its buffer limit. Its ports now carry 600 ps of launching clock latency. The second run had not ended |
-| pa_tile_gather_flat | gather stage of the lookup | 20,086 | Not run |
+| pa_tile_store_flat | whole, reduced build | 23,299 | Two attempts failed in clock tree synthesis. In the first, hold repair found 4,206 macro input pins short by up to 519 ps and stopped at its buffer limit. With 600 ps of launching clock latency on its ports, the second found 457 pins short by up to 69 ps and inserted 491 hold buffers, and detailed placement then found no site for one of them beside the macros |
+| pa_tile_gather_flat | gather stage of the lookup | 21,259 | 4,123.7 um2, 23,593 nets routed and 0 unrouted, 0 DRC violations; setup +28.0 / +656.3 ps, hold +63.1 / +9.8 ps (WC / BC) |
 | pa_layer_fetch_flat | whole | 19,490 | An attempt with a share of 6 GB ran out of memory in detailed route. A second run was stopped in global route to free the machine, so it has no result |
 | pa_tile_sched_flat | scheduler of the lookup | 18,714 | Not run |
 | pa_tile_window_flat | window stage of the lookup | 18,494 | Two attempts ran out of memory in detailed route, one under a 6 GB share and one at 4.7 GB resident when the machine ran out of memory with a 9 GB cap |
@@ -266,7 +266,7 @@ pa_decomp_row_flat (15,219 cells) took 37 and 67 minutes.
 | pa_mesh_split_flat | one split of the mesh walk | 6,313 | 824.8 um2, 6,374 nets routed and 0 unrouted, 0 DRC violations; setup +711.3 / +1,513.5 ps, hold +61.4 / +29.5 ps (WC / BC) |
 | pa_decomp_tile_flat | tile stage of the decoder | 7,648 | Not run |
 | pa_mesh_records_flat | records of the mesh walk | 7,227 | Not run |
-| pa_hom_w_flat | denominator of the homography | 6,784 | Not run |
+| pa_hom_w_flat | denominator of the homography | 6,879 | 965.0 um2, 6,969 nets routed and 0 unrouted, 0 DRC violations; setup +1,032.4 / +1,658.3 ps, hold +61.8 / +29.9 ps (WC / BC) |
 | pa_decomp_pixel_flat | one pixel unpack of the decoder | 6,294 | Routed, but the constraints then put its output port pixel in the display domain, so no path was timed and the run is no result. The constraints now name the stream ports in full, and with them its input-to-output path misses setup by 508 ps before repair. Not yet run again |
 | pa_counters_flat | whole | 7,562 | 1,105.8 um2, 7,640 nets routed and 0 unrouted, 0 DRC violations; setup +1,444.9 / +1,824.6 ps, hold +98.2 / +50.2 ps (WC / BC) |
 | pa_tile_record_flat | record stage of the lookup | 7,144 | 1,031.8 um2, 7,933 nets routed and 0 unrouted, 0 DRC violations; setup +1,039.3 / +1,163.8 ps, hold +102.7 / +50.7 ps (WC / BC) |
@@ -278,7 +278,7 @@ pa_decomp_row_flat (15,219 cells) took 37 and 67 minutes.
 | pa_recip_flat | one reciprocal | 4,392 | 562.8 um2, 4,426 nets routed and 0 unrouted, 0 DRC violations; setup +1,553.7 / +1,907.5 ps, hold +63.4 / +32.4 ps (WC / BC) |
 | pa_bilinear_flat | one bilinear filter of the sampler | 4,125 | 515.3 um2, 4,165 nets routed and 0 unrouted, 0 DRC violations; setup +1,155.2 / +1,719.6 ps, hold +94.2 / +69.2 ps (WC / BC) |
 | pa_sample_issue_flat | issue stage of the sampler | 5,155 | 694.8 um2, 5,619 nets routed and 0 unrouted, 0 DRC violations; setup +319.4 / +830.2 ps, hold +104.1 / +51.5 ps (WC / BC) |
-| pa_axi_rd_flat | whole | 3,959 | Not run |
+| pa_axi_rd_flat | whole | 4,655 | 538.7 um2, 5,191 nets routed and 0 unrouted, 0 DRC violations; setup +440.2 / +885.9 ps, hold +104.4 / +51.6 ps (WC / BC) |
 | pa_scan_walk_flat | walk of the scan-ahead generator | 3,930 | Stopped at pin placement, because its 2,008 port bits did not fit the edge of a 40 % die. The larger die that it now has has not run |
 | pa_tile_match_flat | one match lane of the lookup | 3,936 | 489.4 um2, 4,354 nets routed and 0 unrouted, 0 DRC violations; setup +111.6 / +734.6 ps, hold +324.9 / +248.0 ps (WC / BC) |
 | pa_out_fifo_flat | whole | 4,508 | 2,842.6 um2, 5,658 nets routed and 0 unrouted, 0 DRC violations; setup +1,095.2 / +1,178.7 ps (core); +1,579.4 / +1,660.1 ps (disp), hold +91.4 / +42.6 ps (core); +89.2 / +12.6 ps (disp) (WC / BC). Run on the current RTL, with the gray counter and held-bus crossing wrappers |
@@ -312,6 +312,7 @@ pass on that netlist. The tests are listed in the following table.
 | Step | Simulator | Result | Time and memory |
 |---|---|---|---|
 | Window case top-counters_gates (both eyes, one frame of a 256 x 32 window, 6,176 core clocks, latency 150 ns to 1 us with reordering) | Verilator, one library per unit module (clang++-14, -O0) | both eyes bit-exact, no underflow, counter, interrupt and debug checks passed | libraries 522 s (session peak 4.7 GB), case 72 s (193 MB) |
+| Window case top-counters_reduced (both eyes, two frames of a 256 x 256 window, 162 us of simulated time), run by hand with GATES_CASE | Verilator, the same libraries | every frame of both eyes bit-exact, no underflow, amplification and lead as in the RTL run | case 639 s (193 MB) |
 | Reset from X, full sequence (both resets, register writes, a pose, CTRL, one frame of a 16 x 32 window of both eyes) | Icarus, every cell a UDP derived from liberty | the 16 control outputs known in every clock after reset (35,435 checks, 0 errors), one frame per eye with its markers, counters and status | build 48 s at 4.3 GB, run 339 s at 1.6 GB |
 | Control run of the reset test, both resets withheld | Icarus | 620 errors, control outputs unknown, as required | 49 s |
 
