@@ -957,12 +957,12 @@ moved into the gray counter crossing wrapper, so the table has 35 rows.
 7.1 Line and branch coverage
 ----------------------------
 
-``make coverage`` after a full ``make test`` of 85 tests from a clean clone
-of tree 3cb5dd0 (84 passed, and unit-cache_rate failed as listed in the
-known issues and still wrote its data) read 80 data files. It reported
-100.0 % of the line points (1,438 of 1,438) and 99.8 % of the branch points
-(1,078 of 1,080) of rtl/ after the exclusions of dv/coverage/exclusions.txt.
-Since that tree only documents have changed.
+``make coverage`` after a full ``make test`` of 74 tests in a clean-clone CI
+run of tree e6ec49e pinned to 2 cores (73 passed, and unit-cache_rate failed
+as listed in the known issues and still wrote its data) read 70 data files.
+It reported 100.0 % of the line points (1,432 of 1,432) and 99.8 % of the
+branch points (1,068 of 1,070) of rtl/ after the exclusions of
+dv/coverage/exclusions.txt. Since that tree only documents have changed.
 
 The files below 100 % are listed in the following table.
 

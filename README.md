@@ -9,10 +9,13 @@ pixels per display clock to the panel. The core clock is 320 MHz and the
 display clock 232 MHz. The target library is ASAP7 with SRAM macros.
 
 This tree is a release candidate and is not yet release 1.0, because make
-pnr has not laid out every unit clean. Of the release checks, make test, make
-coverage, make formal, make mutants, make release and make synth pass as the
-tables below state, and make gates passes (section Layout). The layouts of
-the units marked in the layout table are still open (known issues K-7). The
+pnr has not laid out every unit clean. Of the release checks, make lint, make
+elab, make test, make coverage, make formal and make mutants pass on this
+tree, make gates passes on the netlist of this tree's RTL (section Layout),
+and make release and make synth passed on earlier trees of the design, as
+the tables below state, and have not run since the RTL changes of this tree.
+The layouts of the units marked in the layout table are still open (known
+issues K-7). The
 port, register and data-format specification is doc/interface.rst, the
 review findings and the tests that cover them are in doc/design_review.rst,
 and doc/known_issues.rst lists what is still open.
