@@ -54,7 +54,7 @@ K-6   Set occupancy above the ways                 make occupancy fails: up to 1
                                                    amplification at 1.004 to 1.079 (make
                                                    release), but a crowded set still costs
                                                    refetches
-K-7   Layout of the units still open               make pnr has laid out 30 of the 61 unit
+K-7   Layout of the units still open               make pnr has laid out 34 of the 61 unit
                                                    wrappers clean with the current
                                                    constraints, 3 of them (pa_hdr_cache_flat,
                                                    pa_tile_dir_fill_flat,
@@ -62,22 +62,28 @@ K-7   Layout of the units still open               make pnr has laid out 30 of t
                                                    the RAM wrappers were rewritten, which
                                                    yosys proved equivalent at every parameter
                                                    set of the design. The layout table of the
-                                                   README names the 31 that are open. Most
+                                                   README names the 27 that are open. Most
                                                    were not reached, because the machine held
                                                    one large layout at a time beside the other
-                                                   work. pa_tile_store_flat stopped in hold
-                                                   repair at its buffer limit and runs again
-                                                   with the launching clock latency of its
-                                                   deeper macro tree. pa_decomp_pixel_flat
-                                                   routed while its output was wrongly timed
-                                                   in the display domain, and with the
-                                                   corrected constraints its input-to-output
-                                                   path misses setup by 508 ps before repair.
-                                                   pa_shared_flat, pa_scan_filter_flat and the
-                                                   other units whose RTL changed have not run
-                                                   on their current RTL, and pa_shared_flat
-                                                   ran out of a 9 GB cap twice with the
-                                                   earlier constraints
+                                                   work. pa_tile_store_flat missed in both of
+                                                   its attempts: hold repair stopped at its
+                                                   buffer limit (4,206 macro input pins short
+                                                   by up to 519 ps), and with 600 ps of
+                                                   launching clock latency on its ports 457
+                                                   pins were short by up to 69 ps and detailed
+                                                   placement found no site for one of the 491
+                                                   hold buffers beside the macros.
+                                                   pa_layer_fetch_flat ran out of a 9 GB cap
+                                                   in detailed route (peak 9.2 GB).
+                                                   pa_decomp_pixel_flat routed while its
+                                                   output was wrongly timed in the display
+                                                   domain, and with the corrected constraints
+                                                   its input-to-output path misses setup by
+                                                   508 ps before repair. pa_shared_flat and
+                                                   pa_scan_filter_flat have not run on their
+                                                   current RTL, and pa_shared_flat ran out of
+                                                   a 9 GB cap twice with the earlier
+                                                   constraints
 K-8   Retry buffer overflows at full size          release_accuracy (final tree): eye 0
                                                    retried 5,267 dropped prefetches and
                                                    discarded 4,539 reports from a full buffer,
@@ -161,20 +167,19 @@ K-17  Formal proofs at reduced sizes or by         make formal proves the output
                                                    than FAIL, because yosys-witness cannot
                                                    convert its counterexample, and it still
                                                    fails make formal
-K-18  CI time above its aim                        CI's own run of the test command on the
-                                                   tree before the unit split passed in 1,603
-                                                   s, and on a later tree of 73 tests in 1,773
-                                                   s. From a clean clone pinned to 2 cores of
-                                                   a machine that also ran a synthesis and a
-                                                   layout, an earlier tree of 61 tests passed
-                                                   in 4,407 s (make test 3,370 s wall, make
-                                                   mutants 954 s), within the 90 minutes
-                                                   allowed but above the 30 minutes that CI
-                                                   aims at. The current tree has 85 tests.
-                                                   From a clean clone on 8 cores its .ci/run
-                                                   passed in 2,160 s, with make test 1,626 s
-                                                   wall and 10,580 CPU seconds of tests, so 2
-                                                   cores would take well over 30 minutes
+K-18  CI time above its aim                        From a clean clone pinned to 2 cores, with
+                                                   layouts and gate-level runs on the other 6
+                                                   cores of the machine, the current tree's
+                                                   .ci/run passed in 2,533 s (make test 2,030
+                                                   s wall for 74 tests, make mutants 460 s),
+                                                   within the 75 minutes that a 2-core run may
+                                                   take but above the 30 minutes that CI aims
+                                                   at. Further random seeds, the second and
+                                                   third seeds of unit-axi_fill and the
+                                                   macro-built reduced model run in make
+                                                   regress outside CI. The 2-core time on an
+                                                   otherwise idle machine has not been
+                                                   measured
 K-19  Output FIFO entry shown after rapid display  A DISP_EN restart sooner than 300 display
       restarts                                     clocks after the previous frame start can
                                                    bring the 2-bit number of an entry still

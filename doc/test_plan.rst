@@ -983,6 +983,6 @@ hit counts and the tests that hit each point are printed by
 7.3 Mutants
 -----------
 
-``make mutants`` in a clean-clone CI run of tree 3cb5dd0 on 8 jobs killed
-34 of the 36 rows and took 481 s. The two waived rows are the only ones not
-killed.
+``make mutants`` in a clean-clone CI run of tree e6ec49e pinned to 2 cores
+killed 33 of the 35 rows and took 460 s. The two waived rows are the only
+ones not killed.

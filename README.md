@@ -228,15 +228,16 @@ the directory and the tile store at the reduced build. The units are listed
 in the following table, largest first, with the cell count after layout or,
 where no layout has run, from the flow's synthesis step.
 
-30 of the 61 units have been laid out with the current constraints, and
+34 of the 61 units have been laid out with the current constraints, and
 every one of them passed, with every net routed, no DRC violation and no
-negative slack. 27 of them ran on their current RTL. The other three ran on
+negative slack. 31 of them ran on their current RTL. The other three ran on
 the RTL before the RAM wrappers were rewritten, which yosys proved equivalent
 to the old ones at every parameter set of the design, and their rows say so.
-The other 31 units have no layout on their current RTL (known issues K-7).
-Units below 10,000 cells took 8 to 60 minutes each on this 8-core machine
-while other work ran, and pa_persp_div_flat (21,850 cells) and
-pa_decomp_row_flat (15,219 cells) took 37 and 67 minutes.
+The other 27 units have no clean layout on their current RTL (known issues
+K-7). Units below 10,000 cells took 8 to 60 minutes each on this 8-core
+machine while other work ran, and pa_persp_div_flat (21,850 cells),
+pa_tile_gather_flat (21,259) and pa_decomp_row_flat (15,219) took 37, 39 and
+67 minutes.
 
 | Unit | Size | Cells | Result |
 |---|---|---|---|
@@ -246,7 +247,7 @@ pa_decomp_row_flat (15,219 cells) took 37 and 67 minutes.
 | pa_persp_div_flat | one divider lane of the coordinate generator | 21,850 | 3,176.1 um2, 21,886 nets routed and 0 unrouted, 0 DRC violations; setup +1,543.1 / +1,932.6 ps, hold +56.6 / +26.2 ps (WC / BC). A first run was ended by the machine running out of memory in detailed route beside other runs |
 | pa_tile_store_flat | whole, reduced build | 23,299 | Two attempts failed in clock tree synthesis. In the first, hold repair found 4,206 macro input pins short by up to 519 ps and stopped at its buffer limit. With 600 ps of launching clock latency on its ports, the second found 457 pins short by up to 69 ps and inserted 491 hold buffers, and detailed placement then found no site for one of them beside the macros |
 | pa_tile_gather_flat | gather stage of the lookup | 21,259 | 4,123.7 um2, 23,593 nets routed and 0 unrouted, 0 DRC violations; setup +28.0 / +656.3 ps, hold +63.1 / +9.8 ps (WC / BC) |
-| pa_layer_fetch_flat | whole | 19,490 | An attempt with a share of 6 GB ran out of memory in detailed route. A second run was stopped in global route to free the machine, so it has no result |
+| pa_layer_fetch_flat | whole | 19,490 | An attempt with a share of 6 GB ran out of memory in detailed route beside other runs. Run as the only large unit beside small ones, it ran out of its 9 GB cap in detailed route (peak 9.2 GB), so it needs a larger cap |
 | pa_tile_sched_flat | scheduler of the lookup | 18,714 | Not run |
 | pa_tile_window_flat | window stage of the lookup | 18,494 | Two attempts ran out of memory in detailed route, one under a 6 GB share and one at 4.7 GB resident when the machine ran out of memory with a 9 GB cap |
 | pa_decomp_bufs_flat | tile buffers of the decoder | 18,389 | Not run |
@@ -276,7 +277,7 @@ pa_decomp_row_flat (15,219 cells) took 37 and 67 minutes.
 | pa_scan_filter_flat | filter of the request filter | 5,154 | Laid out clean on the RTL before the tile-stage origin got its reset (642.2 um2, 0 DRC, setup +750.2 / +1,020.5 ps, hold +78.5 / +46.0 ps). Not yet run on the current RTL |
 | pa_coord_delay_flat | delay line of the coordinate generator | 5,867 | 1,618.0 um2, 6,387 nets routed and 0 unrouted, 0 DRC violations; setup +877.0 / +1,056.0 ps, hold +39.9 / +23.5 ps (WC / BC). A first run ran out of its 3 GB share in detailed route |
 | pa_scan_box_mesh_flat | mesh bounds of the probe box | 4,727 | Not run |
-| pa_tile_dir_way_flat | one way of the directory, reduced build | 4,606 | Not run |
+| pa_tile_dir_way_flat | one way of the directory, reduced build | 4,477 | 623.6 um2, 4,605 nets routed and 0 unrouted, 0 DRC violations; setup +1,541.5 / +1,874.7 ps, hold +104.3 / +51.6 ps (WC / BC) |
 | pa_tile_dir_read_flat | read stage of the directory, reduced build | 4,841 | 527.4 um2, 5,410 nets routed and 0 unrouted, 0 DRC violations; setup +72.1 / +726.9 ps, hold +319.0 / +245.5 ps (WC / BC) |
 | pa_recip_flat | one reciprocal | 4,392 | 562.8 um2, 4,426 nets routed and 0 unrouted, 0 DRC violations; setup +1,553.7 / +1,907.5 ps, hold +63.4 / +32.4 ps (WC / BC) |
 | pa_bilinear_flat | one bilinear filter of the sampler | 4,125 | 515.3 um2, 4,165 nets routed and 0 unrouted, 0 DRC violations; setup +1,155.2 / +1,719.6 ps, hold +94.2 / +69.2 ps (WC / BC) |
@@ -372,8 +373,8 @@ doc/test_plan.rst that no test hit. Its exclusions are listed with their
 reasons in dv/coverage/exclusions.txt. `make mutants` applies each of the 35
 rows of dv/mutants.tsv to a copy of the tree and runs its catching test, and
 it takes a test's pass in make test as the baseline when no source is newer.
-In the runs below 34 were killed, and m010 and m028 are waived as equivalent
-with the reason in their rows. `make formal` runs the SymbiYosys proofs at
+In the last run below 33 were killed, and m010 and m028 are waived as
+equivalent with the reason in their rows. `make formal` runs the SymbiYosys proofs at
 reduced sizes beside them, and each property also runs as a concurrent
 assertion in a bound checker in make test.
 
@@ -402,6 +403,7 @@ The CI times are listed in the following table.
 | .ci/run from a clean clone pinned to 2 cores, all six checks, with a synthesis, a layout and at its end a second CI run on the same machine | 4,407 s (make test 3,370 s wall and 6,062 CPU seconds, 60 passed and 1 known failing; make coverage and make formal passed, no proof above 97 s; make mutants 954 s) | 303bf04 |
 | .ci/run from a clean clone on 8 cores with a second make test beside it | 2,498 s (make test 2,087 s wall, 60 passed and 1 known failing, beside a second make test of 2,078 s; make coverage and make formal passed, no proof above 117 s; make mutants 376 s) | 445f979 |
 | .ci/run from a clean clone on 8 cores beside layouts, a gate-level simulation and other builds | make test 2,431 s wall (73 tests, 72 passed and 1 known failing); make elab and make formal passed, longest proof 307 s wall and 62 s of process time; make coverage failed on two proof reach points that the test plan listed with the simulation cover points, and passed on the same data once they were listed apart; make mutants, run apart on the same tree, killed 34 and waived 2 in 905 s | 06b440c |
+| .ci/run from a clean clone pinned to 2 cores, beside layouts and gate-level runs on the other 6 cores | 2,533 s (make test 2,030 s wall and 3,790 CPU seconds, 74 tests, 73 passed and 1 known failing; make elab, make formal and make coverage passed, longest proof 42 s; make mutants killed 33 and waived 2 in 460 s) | e6ec49e |
 | .ci/run from a clean clone on 8 cores, with only a stopped layout beside it | 2,160 s (make test 1,626 s wall and 10,580 CPU seconds, 85 tests, 84 passed and 1 known failing; make elab, make formal and make coverage passed, longest proof 96 s; make mutants killed 34 and waived 2 in 481 s) | 3cb5dd0 |
 
 `make model` runs the Murphi models of the tile cache protocol,
