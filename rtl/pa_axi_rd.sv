@@ -306,8 +306,10 @@ module pa_axi_rd
   end
 
   // The AR queue holds only IDs already counted as open, so its count adds
-  // nothing to the busy flag.
-  assign busy = |id_open;
+  // nothing to the busy flag. A grant of this clock counts too, because a
+  // flush in the same clock would otherwise clear the state that its read
+  // returns to.
+  assign busy = (|id_open) || ar_push;
 
   // ==========================================================================
   // Counter pulses
