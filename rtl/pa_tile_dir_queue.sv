@@ -102,7 +102,8 @@ module pa_tile_dir_queue
   end
 
   assign req_ready = rst_n && queue_room;
-  assign dbg_push = rst_n && queue_room && !req_valid && dbg_pending && !dbg_queued && dbg_here;
+  assign dbg_push = rst_n && queue_room && !req_valid && dbg_pending && !dbg_queued
+      && !dbg_direct_read && !dbg_direct_write && dbg_here;
   assign dbg_direct = rst_n && discard && dbg_pending && !dbg_queued && !dbg_direct_read
       && !dbg_direct_write && dbg_here;
   // A prefetch is taken only while the fill queue has room for it and for
