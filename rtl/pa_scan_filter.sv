@@ -10,7 +10,6 @@ module pa_scan_filter
     input  logic                               clk,
     input  logic                               rst_n,
     input  logic                               clear,
-    input  logic                               live,
     input  logic                               in_valid,
     output logic                               in_ready,
     input  logic [    TILE_X_W-1:0]            in_tx0,
@@ -150,7 +149,9 @@ module pa_scan_filter
     end
   end
 
-  assign hdr_valid = s_valid && (pending != '0) && live;
+  // A waiting request stays offered after the frame ends, until the header
+  // cache takes it or an abort or flush clears the stage.
+  assign hdr_valid = s_valid && (pending != '0) && !clear;
   assign hdr_tx    = {quad_sector[pend_sel].col, {SecColShift{1'b0}}};
   assign hdr_ty    = {quad_sector[pend_sel].row, {SecRowShift{1'b0}}};
   assign hdr_fire  = hdr_valid && hdr_ready;

@@ -209,7 +209,10 @@ module pa_scan_half
   logic     retry_load;
   request_t retry_pick;
 
-  assign tile_valid   = live && (retry_on || queue_valid[0]);
+  // A request on the port stays offered after the frame ends, until it is
+  // taken or an abort or flush clears the half. Retries load only in a
+  // running frame.
+  assign tile_valid   = !clear && (retry_on || queue_valid[0]);
   assign tile_tx      = retry_on ? retry_tile.tx : queue[0].tile.tx;
   assign tile_ty      = retry_on ? retry_tile.ty : queue[0].tile.ty;
   assign accept       = tile_valid && tile_ready;

@@ -64,7 +64,6 @@ module pa_scan_issue
       .clk              (clk),
       .rst_n            (rst_n),
       .clear            (clear),
-      .live             (live),
       .in_valid         (in_valid),
       .in_ready         (in_ready),
       .in_tx0           (in_tx0),

@@ -110,7 +110,7 @@ module pa_scan_ahead_chk
 
     a_tile_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-        tile_valid[h] && !tile_ready[h] |=> flush || abort || !run
+        tile_valid[h] && !tile_ready[h] |=> flush || abort
         || (tile_valid[h] && $stable(
         tile_tx[h]
     ) && $stable(
@@ -128,7 +128,7 @@ module pa_scan_ahead_chk
   // ==========================================================================
   a_hdr_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hdr_valid && !hdr_ready |=> flush || abort || !run
+      hdr_valid && !hdr_ready |=> flush || abort
       || (hdr_valid && $stable(
       hdr_tx
   ) && $stable(
@@ -136,10 +136,16 @@ module pa_scan_ahead_chk
   )))
   else $error("pa_scan_ahead: header request changed before it was taken");
 
+  // Requests left at the end of a frame stay offered until taken, so only
+  // an abort withdraws them. No new probe starts outside a running frame.
   a_stopped :
   assert property (@(posedge clk) disable iff (!rst_n)
-      abort || !run |-> tile_valid == '0 && !hdr_valid && !issue_probe)
-  else $error("pa_scan_ahead: request while the frame is stopped");
+      abort |-> tile_valid == '0 && !hdr_valid)
+  else $error("pa_scan_ahead: request while the frame is aborted");
+
+  a_no_probe :
+  assert property (@(posedge clk) disable iff (!rst_n) abort || !run |-> !issue_probe)
+  else $error("pa_scan_ahead: probe issued while the frame is stopped");
 
   a_flush_clears :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -406,7 +412,7 @@ module pa_scan_ahead_chk
 
     a_retry_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-        tile_valid[h] && offer_retry[h] && !tile_ready[h] |=> flush || abort || !run
+        tile_valid[h] && offer_retry[h] && !tile_ready[h] |=> flush || abort
         || (tile_valid[h] && offer_retry[h] && $stable(
         tile_tx[h]
     ) && $stable(

@@ -12,7 +12,6 @@ module pa_scan_filter_flat
     // Control
     // ========================================================================
     input logic clear,
-    input logic live,
 
     // ========================================================================
     // Probe boxes
@@ -70,7 +69,6 @@ module pa_scan_filter_flat
       .clk              (clk_core),
       .rst_n            (rst_core_n),
       .clear            (clear),
-      .live             (live),
       .in_valid         (in_valid),
       .in_ready         (in_ready),
       .in_tx0           (in_tx0),
