@@ -9,7 +9,7 @@ import re
 import sys
 
 FLOW_PATH = pathlib.Path("asap7") / "paita_lsr"
-SECTIONS = ["Cells and area", "Nets", "Worst slack", "Worst path detail", "End of report"]
+SECTIONS = ["Cells and area", "Nets", "Worst slack", "Crossing slack", "Worst path detail", "End of report"]
 FREE_SECTIONS = {"Worst path detail", "End of report"}
 CORNERS = ["WC", "BC"]
 
@@ -17,6 +17,8 @@ SECTION_LINE = re.compile(r"^==== (.+) ====$")
 COUNT_LINE = re.compile(r"^(Cells|Flops|Macros|Area|Core|Signal|Routed|Unrouted) +(-?[0-9.]+)$")
 SLACK_HEADER = re.compile(r"^Corner +Clock +Period +Setup +Hold$")
 SLACK_LINE = re.compile(r"^(\w+) +(\w+) +([0-9.]+) +(-?[0-9.]+|none) +(-?[0-9.]+|none)$")
+CROSSING_HEADER = re.compile(r"^Corner +From +To +Limit +Setup$")
+CROSSING_LINE = re.compile(r"^(\w+) +(\w+) +(\w+) +([0-9.]+) +(-?[0-9.]+|none)$")
 ELAPSED_LINE = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):([0-9.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB\.$")
 DRC_LOG_LINE = re.compile(r"Number of violations = (\d+)\.?$")
 
@@ -69,6 +71,23 @@ def parse_slack(lines):
         corner, clock, _, setup, hold = match.groups()
         slack[(corner, clock)] = (setup, hold)
     return slack
+
+
+def parse_crossing(lines):
+    if not lines or not CROSSING_HEADER.match(lines[0]):
+        raise ReportError("the 'Crossing slack' table has no header")
+    crossing = {}
+    for line in lines[1:]:
+        match = CROSSING_LINE.match(line)
+        if not match:
+            raise ReportError(f"unparsed line in 'Crossing slack': {line}")
+        corner, source, target, _, setup = match.groups()
+        crossing[(corner, source, target)] = setup
+    for corner in CORNERS:
+        for pair in (("clk_core", "clk_disp"), ("clk_disp", "clk_core")):
+            if (corner, *pair) not in crossing:
+                raise ReportError(f"'Crossing slack' has no {pair[0]} to {pair[1]} line at {corner}")
+    return crossing
 
 
 # ============================================================================
@@ -127,6 +146,7 @@ def check_unit(work, unit):
     cells = parse_counts(sections["Cells and area"], "Cells and area")
     nets = parse_counts(sections["Nets"], "Nets")
     slack = parse_slack(sections["Worst slack"])
+    crossing = parse_crossing(sections["Crossing slack"])
     for key in ("Cells", "Flops", "Macros", "Area", "Core"):
         if key not in cells:
             raise ReportError(f"'{key}' is missing from 'Cells and area'")
@@ -151,6 +171,10 @@ def check_unit(work, unit):
             if value != "none" and float(value) < 0:
                 faults.append(f"{kind} slack {value} ps on {clock} at {corner}")
 
+    for (corner, source, target), value in sorted(crossing.items()):
+        if value != "none" and float(value) < 0:
+            faults.append(f"crossing slack {value} ps from {source} to {target} at {corner}")
+
     print(f"pnr: {unit}")
     print(f"  {'Cells':<20} {int(cells['Cells']):>12,}")
     print(f"  {'Flops':<20} {int(cells['Flops']):>12,}")
@@ -163,6 +187,9 @@ def check_unit(work, unit):
         for clock in clocks:
             setup, hold = (with_unit(value) for value in slack.get((corner, clock), ("none", "none")))
             print(f"  {corner + ' ' + clock:<20} setup {setup:>12}  hold {hold:>12}")
+    for (corner, source, target), value in sorted(crossing.items()):
+        if value != "none":
+            print(f"  {corner + ' ' + source[4:] + ' to ' + target[4:]:<20} crossing {with_unit(value):>9}")
     print(f"  {'Run time (min)':<20} {seconds / 60:>12.1f}")
     print(f"  {'Peak memory (MB)':<20} {peak // 1024:>12,}")
     return faults

@@ -11,15 +11,27 @@ create_clock -name clk_disp -period 4310 [get_ports clk_disp]
 set core_period [get_property [get_clocks clk_core] period]
 set disp_period [get_property [get_clocks clk_disp] period]
 
+# ============================================================================
+# Crossings
+# ============================================================================
 # Control bits, the gray-coded FIFO pointers and the substituted-quad count
-# cross through two-flop synchronizers. Data words (the FIFO RAM read data
-# and the held configuration buses) are sampled only while a synchronized
-# control says that they are stable. The two clocks come from unrelated
-# sources and no path between them is a single-cycle transfer, so the
-# domains are timed as asynchronous groups.
-set_clock_groups -asynchronous \
-  -group [get_clocks clk_core] \
-  -group [get_clocks clk_disp]
+# cross through two-flop synchronizers. Data words (the FIFO RAM read data,
+# the display timing bus and FALLBACK_COLOR) are sampled only while a
+# synchronized control says that they are stable. Both rules hold only while
+# every crossing path is shorter than one clock of the faster domain, so that
+# the bits of a gray count land within one capture clock of each other and a
+# data word settles before its control has passed the synchronizer. Every
+# path between the clocks is therefore held to the core period, datapath
+# only, because the two clock trees are unrelated. Hold is not checked
+# between the clocks, which have no phase relation.
+set crossing_max_delay $core_period
+
+set_max_delay -ignore_clock_latency $crossing_max_delay \
+  -from [get_clocks clk_core] -to [get_clocks clk_disp]
+set_max_delay -ignore_clock_latency $crossing_max_delay \
+  -from [get_clocks clk_disp] -to [get_clocks clk_core]
+set_false_path -hold -from [get_clocks clk_core] -to [get_clocks clk_disp]
+set_false_path -hold -from [get_clocks clk_disp] -to [get_clocks clk_core]
 
 # ============================================================================
 # Port delays

@@ -109,6 +109,35 @@ foreach corner $::env(CORNERS) {
 }
 
 # ============================================================================
+# Crossing slack per corner
+# ============================================================================
+# Paths between the clocks carry the maximum delay of the constraints, one
+# core period, and no hold check. A unit without one of the clocks has no
+# such path.
+proc crossing_slack {corner from to} {
+  if {[llength [get_clocks -quiet $from]] == 0 || [llength [get_clocks -quiet $to]] == 0} {
+    return "none"
+  }
+  set paths [find_timing_paths -path_delay max -corner $corner -from [get_clocks $from] \
+    -to [get_clocks $to] -group_path_count 1]
+  if {[llength $paths] == 0} {
+    return "none"
+  }
+  return [format "%.1f" [get_property [lindex $paths 0] slack]]
+}
+
+set crossing_limit [get_property [get_clocks clk_core] period]
+
+section "Crossing slack"
+puts [format "%-6s %-10s %-10s %10s %10s" "Corner" "From" "To" "Limit" "Setup"]
+foreach corner $::env(CORNERS) {
+  foreach {from to} {clk_core clk_disp clk_disp clk_core} {
+    puts [format "%-6s %-10s %-10s %10.1f %10s" $corner $from $to $crossing_limit \
+      [crossing_slack $corner $from $to]]
+  }
+}
+
+# ============================================================================
 # Worst path detail
 # ============================================================================
 section "Worst path detail"
