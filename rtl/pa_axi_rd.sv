@@ -306,10 +306,11 @@ module pa_axi_rd
   end
 
   // The AR queue holds only IDs already counted as open, so its count adds
-  // nothing to the busy flag. A grant of this clock counts too, because a
-  // flush in the same clock would otherwise clear the state that its read
-  // returns to.
-  assign busy = (|id_open) || ar_push;
+  // nothing to the busy flag. A request offered in this clock counts too,
+  // because a flush in the clock of its grant would clear the state that
+  // its read returns to. With no ID open every offered request is granted,
+  // so this equals counting the grant, on a shorter path.
+  assign busy = (|id_open) || (|req_valid);
 
   // ==========================================================================
   // Counter pulses
