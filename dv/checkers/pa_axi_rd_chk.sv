@@ -108,13 +108,14 @@ module pa_axi_rd_chk
   always_comb begin
     if (rst_n) begin
       a_id_not_reused : assert (ok_id_idle);
+      a_grant_busy_formal : assert (req_ready == '0 || busy);
     end
   end
 
   // verilator lint_off UNUSEDSIGNAL
   logic unused_formal;
-  assign unused_formal = ^{araddr, arlen, arsize, arburst, req_valid, req_ready, req_tag, rsp_valid,
-                           busy, outstanding, ok_layer_room};
+  assign unused_formal = ^{araddr, arlen, arsize, arburst, req_valid, req_tag, rsp_valid,
+                           outstanding, ok_layer_room};
   // verilator lint_on UNUSEDSIGNAL
 `else
   localparam int unsigned PageBytes = 2 ** AXI_4KB_SHIFT;
@@ -275,6 +276,10 @@ module pa_axi_rd_chk
   a_idle_not_busy :
   assert property (@(posedge clk) disable iff (!rst_n) outstanding != '0 |-> busy)
   else $error("pa_axi_rd: busy low with reads outstanding");
+
+  a_grant_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) req_ready != '0 |-> busy)
+  else $error("pa_axi_rd: read granted in a clock without busy");
 
   // ==========================================================================
   // Cover points
