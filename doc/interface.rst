@@ -1861,16 +1861,32 @@ The layer budget of section 10.1.2 applies unchanged.
 18.3 Envelope
 -------------
 
-The reduced build is specified not to underflow for an output window of
-256 x 256 pixels (DISP_HACT 64 and DISP_HTOT 65, the full-size ratio of
-display clocks to active quads) from a source of 256 x 256 pixels with roll up
-to 8 degrees, scale 0.8 to 1.3, all-raw tiles and AXI latency 150 ns to 1 us,
-with the mesh disabled and PREFETCH.LEAD 8. LEAD 8 is the smallest lead that
-gives 2,048 pixels on this line (section 14.8.3). At LEAD 4 the walk waits at
-every slice boundary only 1,024 pixels past the demand position, which is held
-until the slice's pose is latched, and a tile row first needed after the latch
-can arrive too late. At roll 10 degrees and scale 0.8 to 0.9 a set needs more
-than its 8 ways within the lead of 8 lines, and the PREFETCHED cap of 48 stops
-the walk short of it. Sections 16.3 and 16.4 give
-full-size figures and do not apply to the reduced build. A frame that fits
-but lies outside this envelope is still exact, and it can underflow.
+No underflow envelope is specified for the reduced build, which exists for the
+layout of its units and the gate-level test. Sections 16.2 to 16.4 give
+full-size figures and do not apply to it. A frame that fits is exact, and it
+can underflow.
+
+The reduced build is tested on two cases. Both read a 256 x 256 source at
+PREFETCH.LEAD 8, the smallest lead that gives 2,048 pixels on a 256-pixel line
+(section 14.8.3), with AXI latency drawn uniformly from 150 ns to 1 us with
+reordering and interleave. Eye 0 reads raw tiles. Eye 1 stores 30 % of its
+tiles raw and the others in the smallest mode that holds them. Each pose
+rotates by the roll in degrees and magnifies by the scale about the center of
+the window, which it maps onto the center of the source moved by the shift in
+source pixels. A pose holds from the slice named until the next, and the
+poses of frame 1 are committed 4,400 core clocks before the latch of slice 0.
+
+The frames of the two cases are given in the following table.
+
+================= ======================== ================================ ==========================
+Case              Window and timing        Eye 0                            Eye 1             
+================= ======================== ================================ ==========================
+counters_reduced  256 x 256, DISP_HACT 64, frame 0 roll 8, scale 0.8, and   frame 0 roll -7, scale
+                  DISP_HTOT 65, DISP_VTOT  from slice 4 roll 7.5, scale     1.1, frame 1 roll 4,
+                  284, LATCH_LEAD 130, two 0.8, shift (3, -2), frame 1      scale 0.8, shift (-5, 4)
+                  frames                   roll -8, scale 1.3
+counters_gates    256 x 32, DISP_HACT 64,  roll 8, scale 0.9, shift (2, -1) roll -6, scale 1.2, shift
+                  DISP_HTOT 65, DISP_VTOT                                   (-3, 2)
+                  60, LATCH_LEAD 130, one
+                  frame
+================= ======================== ================================ ==========================

@@ -198,27 +198,35 @@ K-20  Prefetch lead at slice boundaries on short   The walk stays PREFETCH.LEAD 
                                                    pixels the lead there falls below 2,048
                                                    pixels, and a tile row first needed after
                                                    the latch can arrive late. The reduced
-                                                   window at LEAD 4 (256-pixel lines)
-                                                   underflowed at roll 4 and scale 0.8
-                                                   (top-counters_reduced before its lead was
-                                                   set to 8). Full-size lines give 12,288
-                                                   pixels at LEAD 4, and the reduced envelope
-                                                   of the specification (section 18.3) uses
-                                                   LEAD 8
-K-21  Reduced envelope narrower than full size     At LEAD 8 the reduced window underflows at
-                                                   roll 10 degrees and scale 0.8 to 0.9 (seeds
-                                                   181 and 977, first underflow at lines 41 to
-                                                   49), because a set needs more than its 8
-                                                   ways within 8 lines and the PREFETCHED cap
-                                                   of 48 stops the walk. The specification
-                                                   states the reduced envelope as roll up to 8
-                                                   degrees. top-counters_reduced (roll 8 and
-                                                   -8 at scale 0.8 and 1.3 on raw tiles, and
-                                                   roll -7 and 4 on mixed tiles) passes. A
-                                                   one-frame 256 x 32 window from a cold cache
-                                                   underflowed at line 9 with roll 8 at scale
-                                                   0.8, so top-counters_gates runs eye 0 at
-                                                   scale 0.9
+                                                   cases, on 256-pixel lines, therefore run at
+                                                   LEAD 8. Full-size lines give 12,288 pixels
+                                                   at LEAD 4
+K-21  No underflow envelope for the reduced build  On the window of top-counters_reduced (256
+                                                   x 256, DISP_VTOT 284, LATCH_LEAD 130,
+                                                   PREFETCH.LEAD 8) at roll 0 about the
+                                                   centers of window and source, both eyes
+                                                   underflow in every frame. With every read
+                                                   answered 1 us after its address in order,
+                                                   the first underflow is at active line 34 at
+                                                   scale 0.9 and at line 38 at scale 0.8, and
+                                                   with 150 ns at lines 34 and 64. At
+                                                   PREFETCH.LEAD 4 the same poses pass with
+                                                   150 ns. Of 12 poses drawn within roll 8
+                                                   degrees and scale 0.8 to 1.3, with latency
+                                                   uniform over 150 ns to 1 us, one (roll 0.5,
+                                                   scale 0.83) underflowed. These runs varied
+                                                   the case and are not kept in the
+                                                   repository. At roll 10 degrees and scale
+                                                   0.8 to 0.9 (seeds 181 and 977, lines 41 to
+                                                   49) a set needs more than its 8 ways within
+                                                   8 lines and the PREFETCHED cap of 48 stops
+                                                   the walk, and a one-frame 256 x 32 window
+                                                   from a cold cache underflowed at line 9 at
+                                                   roll 8 and scale 0.8, so top-counters_gates
+                                                   runs eye 0 at scale 0.9. The specification
+                                                   therefore states no envelope for the
+                                                   reduced build (section 18.3) and names the
+                                                   frames that its cases run
 K-22  Split units checked by co-simulation         Every unit past 40,000 cells is built from
                                                    sub-units with layout wrappers of their
                                                    own, and the parents hold only wiring and

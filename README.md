@@ -82,8 +82,9 @@ The block as built has the following features.
 - A reduced build, selected by the define PA_REDUCED, with a 128-tile cache
   per eye, 32 tile reads in flight, a 32-sector header cache, 192-quad layer
   FIFOs and lines of up to 512 pixels, for unit layouts and the gate-level
-  test. Ports, registers and behaviour are those of the full size, and the
-  specification gives its values, the frames that fit and its envelope.
+  test. Ports, registers and behaviour are those of the full size. The
+  specification gives its values, the frames that fit and the frames that its
+  cases run, and it specifies no underflow envelope for it.
 
 - A lens mesh with lateral chromatic correction is supported up to a
   vertical red-to-blue separation of 5.75 source pixels at the top and bottom
