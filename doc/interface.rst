@@ -43,10 +43,13 @@ sampled synchronously by their own clock. Each must be held low for at least
 2.1 Reset of one domain alone
 -----------------------------
 
-No port accepts a transfer while the logic behind it is in reset. During a core
-reset pready, arvalid and rready are low, and irq_eye0 and irq_eye1 are low.
-During a display reset both pixel streams are idle (valid, sof, sol and eol
-low). Both rules hold from the first clock in which the reset input is low.
+No port accepts a transfer while the logic behind it is in reset. pready,
+arvalid and rready are low in every clock in which rst_core_n is low, and
+valid, sof, sol and eol of both pixel streams are low in every clock in which
+rst_disp_n is low, also before a clock edge has sampled the reset, because
+these outputs are gated by the reset input itself. irq_eye0 and irq_eye1 are
+registered (section 3.1) and are low from the first clock edge that samples
+rst_core_n low.
 
 Every crossing (both output FIFOs, their counts of substituted pixels and every
 event synchronizer) is reset as a unit. Each domain's reset is synchronized
@@ -173,7 +176,8 @@ pix0_eol     out    1     last active clock of a line
 Pixel k of a quad is output column 4q+k of the line, where q is the quad index.
 Within a pixel, R occupies bits 9:0, G bits 19:10 and B bits 29:20. pix0_sof,
 pix0_sol and pix0_eol are high only together with pix0_valid. All stream
-outputs are registered.
+outputs are registered, and valid, sof, sol and eol are then gated by
+rst_disp_n (section 2.1).
 
 4. Register Map
 ===============
