@@ -40,6 +40,14 @@ The clocks are unrelated. rst_core_n and rst_disp_n are active-low and are
 sampled synchronously by their own clock. Each must be held low for at least
 8 clocks of both domains.
 
+Behaviour is specified for a core clock from one eighth to nine times the
+display clock. Throughput figures, envelopes and the delays stated for the
+nominal clocks hold at 320 and 232 MHz. UNDERFLOW_PIXELS counts at most one
+substituted quad per core clock, so it is exact only while the core clock is
+at least DISP_HACT / DISP_HTOT times the display clock. Below that the quads
+waiting to be counted can reach 1,024, and 1,024 quads are then lost to the
+count.
+
 2.1 Reset of one domain alone
 -----------------------------
 
@@ -73,17 +81,34 @@ rst_core_n alone    Every register returns to its reset value, so CTRL clears
                     lines. Outstanding AXI reads are abandoned, because the AXI
                     subordinate is reset together with the core domain.
 rst_disp_n alone    Both output FIFOs are flushed, the display timing restarts
-                    from its reset state (frame number 0) and each running eye
-                    aborts its frame as for an underflow (section 12), raising
-                    IRQ_STATUS.UNDERFLOW. Registers keep their values. When the
-                    reset ends, the timing starts a new frame at line 0 if
-                    DISP_EN is set.
+                    from its reset state (frame number 0) and each eye that is
+                    in a frame (STATUS) aborts it as for an underflow (section
+                    12). The abort counts in ABORTS and sets
+                    IRQ_STATUS.UNDERFLOW, and UNDERFLOWS does not count it.
+                    Registers keep their values. When the reset ends, the
+                    timing starts a new frame at line 0 if DISP_EN is set.
 =================== ============================================================
 
 In the first clock after rst_core_n rises, an APB access completes normally
 (pready is high) and reads reset values. In the first display clock after
 rst_disp_n rises, the streams are idle, and the first frame starts at line 0
 once DISP_EN, as seen in the display domain, is set.
+
+2.2 Clock crossings
+-------------------
+
+Single bits cross between the clock domains through two-stage synchronizers,
+and counts cross as gray code through two-stage synchronizers. The frame and
+slice events and the output quads cross through dual-clock FIFOs with
+gray-coded pointers. A data word that crosses (a FIFO entry, the display
+timing registers and FALLBACK_COLOR) is sampled only after a synchronized
+control shows it stable.
+
+The delay of a crossing is given as a range of edges of the receiving clock
+after an edge of the sending clock. The low end is what an RTL simulation
+shows at any phase of the two clocks. At the nominal clocks the range adds one
+edge for a first synchronizer stage that resolves late and one for the
+datapath delay of the crossing.
 
 3. Ports
 ========
@@ -290,7 +315,8 @@ Offset  Name                 Type Reset        Fields
 0x11C   POSE_H               RW   0            coefficient h
 0x120   POSE_I               RW   0x0001_0000  coefficient i
 0x124   POSE_TAG             RW   0            15:0 tag of the staged pose
-0x128   POSE_COMMIT          WO   0            bit 0: writing 1 commits the staged pose
+0x128   POSE_COMMIT          WO   0            bit 0: writing 1 commits the staged pose,
+                                               reads zero
 0x12C   POSE_COMMITTED       RO   0            15:0 tag of the committed pose
 0x130   POSE_LATCHED0        RO   0            15:0 tag, 23:16 slice, bit 31 valid,
                                                of the table entry for even slices
@@ -321,8 +347,10 @@ Bit Name           Set when
 0   UNDERFLOW      the eye's stream underflowed, or a display reset aborted
                    the eye's frame
 1   TILE_ERR       a tile data read returned SLVERR or DECERR
-2   HDR_ERR        a header sector read returned SLVERR or DECERR, or a header
-                   held a reserved code
+2   HDR_ERR        a header sector read returned SLVERR or DECERR, a header
+                   byte was in error, or a base-plus-residual tile needed more
+                   bits than its sectors hold or had a residual width of 11
+                   to 15 (TILE_ERR is not set for these)
 3   MESH_ERR       a mesh row read returned SLVERR or DECERR
 4   LAYER_ERR      a layer row read returned SLVERR or DECERR
 5   POSE_OVERRUN   a slice latch would overwrite a pose still in use, and the
@@ -336,9 +364,8 @@ Bit Name           Set when
 ~~~~~~~~~~~~~~
 
 Each eye has 32 read-only counters of 32 bits at offset 0x400 + 4k. They wrap
-and are cleared by a core reset or by writing 1 to CNT_CLEAR (offset 0x300,
-bit 0). A clear in the same clock as an increment leaves the counter at zero.
-Counters not listed read zero.
+and are cleared by a core reset or by writing 1 to CNT_CLEAR (offset 0x300, bit
+0, reads zero). Counters not listed read zero.
 
 The counters are listed in the following table.
 
@@ -351,7 +378,10 @@ k   Name              Counts
 2   UNDERFLOWS        underflow events
 3   UNDERFLOW_PIXELS  pixels replaced by the fallback color after an underflow
 4   TILE_ERRORS       tile data reads that returned SLVERR or DECERR
-5   HDR_ERRORS        tiles completed as errors because of their header
+5   HDR_ERRORS        tiles completed as errors because of their header, and
+                      base-plus-residual tiles that need more bits than their
+                      sectors hold or have a residual width of 11 to 15 (not
+                      counted in TILE_ERRORS)
 6   MESH_ERRORS       mesh row reads that returned an error
 7   LAYER_ERRORS      layer row reads that returned an error
 8   POSE_OVERRUNS     slice latches that aborted a frame
@@ -376,7 +406,7 @@ k   Name              Counts
 24  PF_RETRY_LOST     drop reports discarded from a full retry buffer
 === ================= =========================================================
 
-Every counter adds all events of a core clock in that clock, including the
+Every counter adds all events of a core clock together, including the
 two events that LOOKUPS, MISSES, PREFETCH_FILLS and PF_LATE can have in one
 clock (one in each directory half). UNDERFLOW_PIXELS adds 4 for each quad
 replaced. LOOKUP_STALLS counts core clocks in which a quad was offered to the
@@ -385,6 +415,20 @@ its directory half (section 17.2) finds the tile in a pending slot that a
 prefetch allocated, or when it merges onto a prefetch allocation of the
 previous clock.
 
+A counter adds the events that its unit raises in a core clock at the end of
+the next clock, and the read mux registers the addressed counter in the setup
+phase. A read therefore returns every event raised at least 3 core clocks
+before its access phase and none raised later, and a CNT_CLEAR write clears
+every event raised up to and including its access phase and none raised
+later. Counted from the ports, a beat on the R channel counts in TILE_BEATS,
+MESH_BEATS or LAYER_BEATS, and the last beat of a failed tile data read in
+TILE_ERRORS, in every read whose access phase is at least 4 clocks after the
+beat. TILE_READS and HDR_READS count a read in the clock in which the AXI
+engine grants it, at least one clock before its AR handshake. A quad counts
+in QUADS_OUT in reads at least 4 clocks after it is written into the output
+FIFO, and a frame start counts in FRAMES in reads at least 5 clocks after the
+swap cycle.
+
 4.2.5 Debug readback
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -392,15 +436,17 @@ The debug window reads 256 bits from memory or from the eye's internal
 memories without stopping the eye. Software writes DBG_ADDR, then writes
 DBG_CTRL with START set and the target. BUSY is set until the result is in
 DBG_DATA, and then DONE is set. START while BUSY is ignored, but the target
-field is still written.
+field is still written. A read uses DBG_ADDR as it stood at its START write and
+the target of that write, and later writes to DBG_ADDR or DBG_CTRL do not
+change them.
 
 The debug registers are listed in the following table.
 
 ======= ============ ==== ===== ===============================================
 Offset  Name         Type Reset Fields
 ======= ============ ==== ===== ===============================================
-0x500   DBG_CTRL     RW   0     bit 0 START (write 1), 5:4 target, bit 8 BUSY,
-                                bit 9 DONE, bit 10 ERR (read only)
+0x500   DBG_CTRL     RW   0     bit 0 START (write 1, reads zero), 5:4 target,
+                                bit 8 BUSY, bit 9 DONE, bit 10 ERR (read only)
 0x504   DBG_ADDR_LO  RW   0     address bits 31:0
 0x508   DBG_ADDR_HI  RW   0     address bits 39:32 in 7:0
 0x520   DBG_DATA0    RO   0     result bits 31:0
@@ -455,24 +501,40 @@ One timing generator drives both streams. A line has DISP_HTOT clocks, of which
 the first DISP_HACT are active in an active line. A frame has DISP_VTOT lines.
 Lines 0 to DISP_VTOT - DISP_VACT - 1 are blanking lines and the remaining
 DISP_VACT lines are active. Active line k is frame line DISP_VTOT - DISP_VACT + k.
-Frame start is clock 0 of line 0, the first blanking line.
+Frame start is clock 0 of line 0, the first blanking line. Clocks are counted
+as the streams show them, so clock 0 of an active line is the clock in which
+the sol output of a streamed eye is high, and blanking lines keep the same
+count.
 
 The full-size timing is 780 clocks per line with 768 active and 3,100 lines with
 3,072 active, which is 3,120 x 3,100 pixels in total and 3,072 x 3,072 active at
 four pixels per clock.
 
-The timing runs while DISP_EN, synchronized into the display domain, is set
-and the crossing that carries its events into the core is out of reset.
-When DISP_EN becomes set the timing starts at frame start. When it clears, the
-timing stops at once and both streams are idle. The timing keeps a 2-bit frame
-number, which increments at every frame start and is reset only by rst_disp_n,
-so the first frame after that reset is number 0 and a frame after a DISP_EN
-restart continues the numbering.
+The timing runs while DISP_EN, synchronized into the display domain, is set and
+the crossing that carries its events into the core is out of reset. When
+DISP_EN becomes set the timing starts at frame start. When it clears, the
+timing stops at once and both streams are idle. Counted from the core clock
+edge that ends the access phase of the CTRL write (section 2.2), clock 0 of
+line 0 of the first frame begins at the 5th to 7th display edge after a write
+that sets DISP_EN, and both streams are idle from the 5th to 7th display edge
+after a write that clears it. The timing keeps a 2-bit frame number, which
+increments at every frame start and is reset only by rst_disp_n, so the first
+frame after that reset is number 0 and a frame after a DISP_EN restart
+continues the numbering.
 
-Each eye's enable (CTRL.EYE0_EN or EYE1_EN) is sampled by the display domain at
-frame start. A frame that starts with the eye enabled is streamed whole, with
-valid high in exactly DISP_HACT clocks of each of DISP_VACT lines. A frame
-that starts with the eye disabled keeps the eye's stream idle.
+The display domain sees a CTRL write to an eye's enable (CTRL.EYE0_EN or
+EYE1_EN) from the 2nd to 4th display edge after the core clock edge that ends
+its access phase, and it samples the enable at the start of clock 0 of line 0
+as it saw it in the clock before. A write that ends more than 4 display clocks
+before the start of clock 0 of line 0 therefore applies to that frame, one that
+ends 2 display clocks or less before it applies to the next frame, and one in
+between to either. The core takes the enable in the clock after the swap cycle
+(section 6.1), so a write between the two samples either starts a frame in the
+core that is not streamed or streams a frame that the core does not start,
+which underflows at its first active clock. A frame that starts with the eye
+enabled is streamed whole, with valid high in exactly DISP_HACT clocks of each
+of DISP_VACT lines. A frame that starts with the eye disabled keeps the eye's
+stream idle.
 
 6. Frames, Slices and Poses
 ===========================
@@ -480,20 +542,27 @@ that starts with the eye disabled keeps the eye's stream idle.
 6.1 Frame sequence
 ------------------
 
-The frame start event crosses into the core domain. There, for each eye, the
-register file swaps the shadow set (section 6.2), and if the eye is enabled its
-frame controller aborts any frame still in progress, waits until no AXI read
-of the eye is in flight, clears every per-frame structure (flush) and starts
-the frame. The flush empties the tile directory with its pins, the recent-tile
-table, the prefetch filter, the header cache, the sample queue, the layer FIFOs
-and row state, the mesh row buffer and the compositor pipeline, and resets the
-fill tickets. A header or tile read error therefore affects only the frame in
-which it was returned. The frame number of the display timing travels with the event and
-is carried by every quad of the frame from the coordinate generator to the
-output FIFO.
+The frame start event crosses into the core domain, where the swap cycle begins
+at the 5th to 7th core clock edge after the start of display clock 0 of line 0
+(section 2.2), in display clocks 2 to 5 of line 0 at the nominal clocks. There,
+for each eye, the register file swaps the shadow set (section 6.2), and in the
+clock after the swap cycle, if the eye is enabled, its frame controller aborts
+any frame still in progress, waits until no AXI read of the eye is in flight,
+clears every per-frame structure (flush) and starts the frame. The flush
+empties the tile directory with its pins, the recent-tile table, the prefetch
+filter, the header cache, the sample queue, the layer FIFOs and row state, the
+mesh row buffer and the compositor pipeline, and resets the fill tickets. A
+header or tile read error therefore affects only the frame in which it was
+returned. The frame number of the display timing travels with the event and is
+carried by every quad of the frame from the coordinate generator to the output
+FIFO.
 
-Clearing EYE_EN aborts the eye's frame in the core domain at once. Setting
-EYE_EN takes effect at the next frame start.
+STATUS shows the eye in a frame from the second clock after the swap cycle,
+also while the flush waits for reads in flight, until the eye has written the
+last quad of the frame into the output FIFO or aborts the frame. Clearing
+EYE_EN aborts that frame in the core domain at once, and the abort counts once
+in ABORTS. Setting EYE_EN takes effect at the next frame start that samples it
+(section 5).
 
 6.2 Shadow swap and commit
 --------------------------
@@ -522,11 +591,13 @@ pending register written in the swap cycle value in the next committed set
 A slice is 32 active lines. Slice s covers active lines 32s to 32s + 31, and a
 last partial slice covers the remaining lines. The timing raises the latch
 event of slice s LATCH_LEAD display clocks before clock 0 of active line 32s.
-The event crosses into the core domain with the slice number. In the latch
-cycle, the core clock in which the register file takes the event, the
-committed pose and its tag are copied into entry s mod 2 of the eye's
-latched-pose table, marked with slice s. The valid bits of both entries are
-cleared at every frame start.
+The event crosses into the core domain with the slice number. The latch cycle,
+the core clock in which the register file takes the event, begins at the 5th to
+7th core clock edge after the start of the display clock of the latch event
+(section 2.2), in display clocks 2 to 5 counted from the event clock as clock 0
+at the nominal clocks. In the latch cycle, the committed pose and its tag are
+copied into entry s mod 2 of the eye's latched-pose table, marked with slice s.
+The valid bits of both entries are cleared at every frame start.
 
 A POSE_COMMIT write whose access phase falls in the latch cycle is applied at
 the end of that clock, after the copy. Its pose therefore belongs to the next
@@ -589,11 +660,11 @@ Bits   Field       Meaning
 2:0    SECTORS     N - 1, the number of stored sectors minus one
 ====== =========== ============================================================
 
-A header is an error (section 13) if MODE is 3, RESERVED is not zero, a
-constant tile has N other than 1, a raw tile has N other than 8, or a
-base-plus-residual tile needs more bits than N sectors hold. A
-base-plus-residual tile with a residual width of 11 to 15 is decoded as an
-error tile in the same way.
+A header byte is an error (section 13) if MODE is 3, RESERVED is not zero, a
+constant tile has N other than 1 or a raw tile has N other than 8. Its tile is
+not read. A base-plus-residual tile is read before its widths are known, and
+one that needs more bits than its N sectors hold, or has a residual width of
+11 to 15, is then decoded as an error tile in the same way.
 
 7.3 Modes
 ---------
@@ -911,12 +982,22 @@ The display side enforces the following rules.
   current frame's start-of-frame entry, or if in any later active clock the
   FIFO holds no entry of the current frame.
 
-After an underflow, every remaining active clock of the frame outputs the
-FALLBACK_COLOR of the eye in all four pixels, without dither, with the usual
-markers, and the
-rest of the frame's entries are discarded. The event and the substituted
+After an underflow, every remaining active clock of the frame outputs
+FALLBACK_COLOR in all four pixels, without dither, with the usual markers, and
+the rest of the frame's entries are discarded. The event and the substituted
 pixels are counted, IRQ_STATUS.UNDERFLOW is set and the eye aborts its frame.
 The next frame is streamed normally if its data arrives in time.
+
+The display takes FALLBACK_COLOR from the active set at every frame start,
+after the swap. At the nominal clocks it does so at the latest 12 display
+clocks after the start of clock 0 of line 0, before the first active clock of
+any timing allowed by section 4.1, so an underflow outputs the FALLBACK_COLOR
+of the active set that its frame started with.
+
+A frame that the core aborts while the display streams it, for example by
+clearing EYE_EN, underflows in the display once the output FIFO holds no more
+of its entries. That underflow counts in UNDERFLOWS and sets
+IRQ_STATUS.UNDERFLOW, and the frame counts once in ABORTS.
 
 After an abort, the eye writes nothing into the output FIFO until its next
 flush, except a quad that was offered to the FIFO before the abort and not yet
@@ -960,14 +1041,18 @@ SLVERR or DECERR on tile data   The tile decodes as FALLBACK_COLOR and is
 SLVERR or DECERR on a header    The sector is held as bad until it is replaced.
 sector                          Every fill waiting on it, merged ones
                                 included, completes as an error tile in ticket
-                                order. HDR_ERR is set
-Reserved header code            An error tile, as for a header read error
+                                order without reading its tile. HDR_ERR is set
+Header byte in error            An error tile, as for a header read error. The
+(section 7.2)                   tile is not read
 Underflow                       Section 12
 Abort                           The coordinate generator, prefetcher and layer
                                 fetch stop, the sample queue and the compositor
                                 pipeline are discarded, outstanding reads
                                 complete and are dropped, and the eye waits for
-                                the next frame start
+                                the next frame start. Addresses of the aborted
+                                frame already queued for the AR channel are
+                                still issued, and the next flush waits for
+                                their reads
 Display reset alone             Section 2.1, the eye aborts as for an underflow
 Mesh row read error             Zero offsets for every vertex row whose own
                                 read returned a failed beat, counted once per

@@ -257,13 +257,6 @@ K-22  Split units checked by co-simulation         Every unit past 40,000 cells 
                                                    moved into sub-modules under other names.
                                                    The harnesses of these co-simulations are
                                                    not part of the repository
-K-23  Counter latency not specified                The interface specification (section 4.2.4)
-                                                   gives no latency from an event to the count
-                                                   that a read returns, so the top-level
-                                                   checks allow 5 quads between a QUADS_OUT
-                                                   read and the CNT_CLEAR write after it, a
-                                                   figure taken from the clocks of the two APB
-                                                   accesses
 K-24  Pose overrun reached in a unit bench only    With display timing that follows the rules
                                                    of the interface specification (section
                                                    4.1) the underflow aborts a frame before

@@ -76,9 +76,10 @@ The block as built has the following features.
   pixels per line at full-size timing, and blended with premultiplied alpha,
   4 x 4 ordered dither to 10, 8 or 6 bits, dual-clock output FIFOs with
   underflow substitution and resynchronization by frame number.
-- Performance and error counters that count every event in its own clock,
-  and a debug window onto memory, the tile store, the directory and the
-  header cache.
+- Performance and error counters that count every event, several of one
+  clock together, and return it to APB reads from the third core clock after
+  the clock that raises it, and a debug window onto memory, the tile store,
+  the directory and the header cache.
 - A reduced build, selected by the define PA_REDUCED, with a 128-tile cache
   per eye, 32 tile reads in flight, a 32-sector header cache, 192-quad layer
   FIFOs and lines of up to 512 pixels, for unit layouts and the gate-level
