@@ -104,6 +104,12 @@ gray-coded pointers. A data word that crosses (a FIFO entry, the display
 timing registers and FALLBACK_COLOR) is sampled only after a synchronized
 control shows it stable.
 
+Every path between the clocks must be shorter than one core clock period
+(3,125 ps) of datapath delay, so that the bits of a gray-coded count land
+within one capture clock of each other and a held data word settles before its
+synchronized control. The layout constraints bound every crossing path to that
+delay and do not check hold between the clocks.
+
 The delay of a crossing is given as a range of edges of the receiving clock
 after an edge of the sending clock. The low end is what an RTL simulation
 shows at any phase of the two clocks. At the nominal clocks the range adds one
@@ -556,6 +562,12 @@ header or tile read error therefore affects only the frame in which it was
 returned. The frame number of the display timing travels with the event and is
 carried by every quad of the frame from the coordinate generator to the output
 FIFO.
+
+A read of any client (tile data, header, mesh, layer or debug) is in flight
+from the clock in which the AXI engine grants it, before its address is
+issued, to the clock after its last beat. The flush therefore waits for every
+read granted up to and including the clock in which it would take place, and
+a read granted in that clock holds it back.
 
 STATUS shows the eye in a frame from the second clock after the swap cycle,
 also while the flush waits for reads in flight, until the eye has written the
@@ -1304,12 +1316,15 @@ later clocks.
 Before the first tile of a probe is offered, the generator sends the header
 cache every header sector of the probe's tiles that passed the line filter,
 except a sector among the last 16 sectors that it sent. A tile request is
-therefore preceded, in an earlier clock of the same frame, by a header
-prefetch that names a tile of its sector. The header port and both tile ports
-hold valid and the position stable until ready, except at an abort. Tile
-(tx, ty) is offered to half tx mod 2. Requests of one half follow the walk
-order, probe by probe, and the order within a probe and between the halves is
-free.
+therefore preceded, in an earlier clock of the same frame, by a header prefetch
+that names a tile of its sector. The header port and both tile ports hold valid
+and the position stable until ready, except that an abort or a flush clears
+them. A request still waiting when the eye's frame ends stays offered until it
+is taken or cleared. The directory takes no prefetch outside a running frame,
+so a tile request then waits for the next flush, which clears it. New probes
+start only in a running frame. Tile (tx, ty) is offered to half tx mod 2.
+Requests of one half follow the walk order, probe by probe, and the order
+within a probe and between the halves is free.
 
 14.8.3 Walk, lead and pose
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1705,11 +1720,11 @@ record's stay in the sample queue.
 
 At an abort the sample queue and the directory request queues are discarded,
 fill responses that arrive afterwards are dropped and the fill ring releases
-nothing more. The flush that follows waits until no read is in flight. It
-sets every slot invalid with its pin, HELD and PREFETCHED cleared, clears the
-recent-tile table, sets the ticket counter, the completed count and the ring
-pointers to 0 and empties the header cache. A header sector with a waiting
-fill is not replaced.
+nothing more. The flush that follows waits until no read of any client is in
+flight (section 6.1). It sets every slot invalid with its pin, HELD and
+PREFETCHED cleared, clears the recent-tile table, sets the ticket counter, the
+completed count and the ring pointers to 0 and empties the header cache. A
+header sector with a waiting fill is not replaced.
 
 17.7 Set index and occupancy
 ----------------------------
