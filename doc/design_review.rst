@@ -141,6 +141,6 @@ DR-22 On a short line the walk, held       low      None in the walk. The minimu
       PREFETCH.LEAD lines past a demand             holds only when LEAD 4 DISP_HACT >=  underflow)
       position that waits for a slice               2,048 (interface specification,
       latch, leads by less than 2,048               section 14.8.3), and the reduced
-      pixels, and a tile row needed after           envelope uses LEAD 8 (section 18.3)
-      the latch arrives late
+      pixels, and a tile row needed after           window cases use LEAD 8 (section
+      the latch arrives late                        18.3)
 ===== ==================================== ======== ==================================== ==================================================

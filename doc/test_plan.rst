@@ -630,8 +630,7 @@ top-counters_gates       one frame of a 256 x 32 window at 64 of 65     exact, c
                          scale 1.2 (eye 1), latency 150 ns to 1 us
                          with reordering, the window case of the
                          netlist (section 4.8)
-top-layer_mesh_reduced   two layers and a lens mesh of 4-line cells,    exact_or_underflow, counters and debug reads
-                         outside the reduced envelope
+top-layer_mesh_reduced   two layers and a lens mesh of 4-line cells     exact_or_underflow, counters and debug reads
 top-counters_macro       as top-counters_reduced, RAM wrappers built    as top-counters_reduced
                          from macros
 ======================== ============================================== ============================================

@@ -138,7 +138,7 @@ The results are listed in the following table.
 | EXOKAY on half of the beats of tile, header, mesh, layer and debug reads | frames, counters, status and debug reads as with OKAY | as specified | top-axi_exokay |
 | Layer strides above, equal to and below the row, 32 and 0, at odd positions and sizes | bit-exact on eye 0, within the accuracy target on eye 1, every visible quad read once per row at its own address | bit-exact | top-layer_stride |
 | Sampling outside the source at every edge, below -1,024 and past 4,096 pixels, W below 1/16, clamp and border color | every frame exact | exact | top-source_outside |
-| Reduced build with two layers and a lens mesh of 4-line cells (outside the reduced envelope) | frames exact up to their underflow, counters and debug reads as expected | exact up to an underflow | top-layer_mesh_reduced |
+| Reduced build with two layers and a lens mesh of 4-line cells | frames exact up to their underflow, counters and debug reads as expected | exact up to an underflow | top-layer_mesh_reduced |
 | Pose overrun in the register-file bench with the frame controller, held on each table entry, masked and enabled | abort, POSE_OVERRUN status and interrupt, one POSE_OVERRUNS count per overrun; none when the slice ends in the clock before the latch | as specified | unit-regs |
 | Core reset alone, display reset alone (also in a frame numbered 0, and with layers and prefetch active) | next frame bit-exact (accuracy target on eye 0 of the resetl cases), first access after each reset as specified | exact | top-reset_core, top-reset_disp, top-reset_disp_number, top-resetl_core, top-resetl_disp |
 | Commit and pose commit swept across the swap and latch cycles | outcomes as specified | as specified | unit-regs, top-commit_sweep, top-pose_sweep |
