@@ -6,6 +6,8 @@ bind pa_fill_path pa_fill_prop_chk u_pa_fill_prop_chk (
     .clk        (clk),
     .rst_n      (rst_n),
     .flush      (frame.flush),
+    .rd_grant   (u_axi_rd.grant),
+    .rd_open    (u_axi_rd.id_open),
     .arvalid    (axi.arvalid),
     .arready    (axi.arready),
     .arid       (axi.arid),

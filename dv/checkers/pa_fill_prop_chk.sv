@@ -11,6 +11,8 @@ module pa_fill_prop_chk
     input logic                       clk,
     input logic                       rst_n,
     input logic                       flush,
+    input logic [    NUM_CLIENTS-1:0] rd_grant,
+    input logic [    2**AXI_ID_W-1:0] rd_open,
     input logic                       arvalid,
     input logic                       arready,
     input logic [       AXI_ID_W-1:0] arid,
@@ -170,6 +172,7 @@ module pa_fill_prop_chk
   logic ok_alloc_free;
   logic ok_result_waiting;
   logic ok_pop_order;
+  logic ok_flush_quiet;
 
   assign ok_id_free = !tile_ar || (tile_in_range && !open[ar_entry]);
   assign ok_beat_owned = !tile_valid || (tile_tag < RD_TAG_W'(ENTRIES) && open[beat_entry] &&
@@ -182,6 +185,11 @@ module pa_fill_prop_chk
   assign ok_result_waiting = !res_valid || state[res_entry] == ENTRY_WAITING;
   assign ok_pop_order = !pop || (held != '0 && state[pop_entry] == ENTRY_DONE &&
       pop_slot == entry_slot[pop_entry]);
+
+  // The flush clears the ring and the header cache, so a read granted or
+  // still open in that clock would return into the next frame. The formal
+  // harness holds the flush low, so this one runs in simulation only.
+  assign ok_flush_quiet = !flush || (rd_grant == '0 && rd_open == '0);
 
 `ifdef FORMAL
   always_comb begin
@@ -223,6 +231,10 @@ module pa_fill_prop_chk
   a_entry_pop_order :
   assert property (@(posedge clk) disable iff (!rst_n || flush) ok_pop_order)
   else $error("fill path: ring entry %0d left out of ticket order", pop_entry);
+
+  a_flush_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) ok_flush_quiet)
+  else $error("fill path: flush with read grant %b and IDs open %h", rd_grant, rd_open);
 `endif
 
 endmodule

@@ -329,6 +329,8 @@ module pa_fill_fv
         .clk        (clk),
         .rst_n      (rst_n),
         .flush      (1'b0),
+        .rd_grant   (u_axi_rd.grant),
+        .rd_open    (u_axi_rd.id_open),
         .arvalid    (axi.arvalid),
         .arready    (axi.arready),
         .arid       (axi.arid),
