@@ -688,7 +688,10 @@ unit-axi_fill            fill path and read engine against a            data and
                          errors: mixed traffic, rate at 150 to 310 ns   reads in flight, held requests on busy tags
                          and at 150 ns to 1 us, every tile ID in        (rate at 1 us reported)
                          flight, 16 layer reads on one ID, mesh and
-                         debug tags reused while outstanding
+                         debug tags reused while outstanding, a flush
+                         in the first clock without busy while row
+                         clients request (no grant and no open read in
+                         a flush clock, at least 100 flushes)
 unit-axi_fill_seed2      unit-axi_fill at seed 2, in make regress       as unit-axi_fill
 unit-axi_fill_seed3      unit-axi_fill at seed 3, in make regress       as unit-axi_fill
 unit-layer_fetch         rows of every width class, 4 KB and piece      every quad against the memory and raster

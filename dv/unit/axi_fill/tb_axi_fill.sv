@@ -888,6 +888,38 @@ module tb_axi_fill;
       errors++;
     end
 
+    // ------------------------------------------------------------------------
+    // Flush in the first clock without busy, row clients still requesting
+    // ------------------------------------------------------------------------
+    // The frame controller flushes in the first clock in which the engine
+    // reports no read, so a request offered in that clock must hold it back.
+    // The fill-path checker fails a flush in a clock with a grant or an open
+    // read.
+    begin
+      int flushes;
+      flushes = 0;
+      set_phase(0, Rows, 20, 60, 100, 100, 0, 100, 1'b1);
+      prefetch_on = 1'b0;
+      client_rate = 5;
+      layer_depth = 1;
+      fill_budget = fills_issued;
+      repeat (50000) begin
+        @(negedge clk);
+        if (!frame.rd_busy) begin
+          flushes++;
+          frame.flush <= 1'b1;
+          @(posedge clk);
+          frame.flush <= 1'b0;
+        end
+      end
+      wait_quiet("flush when idle");
+      $display("tb_axi_fill: flush when idle: %0d flushes among client requests", flushes);
+      if (flushes < 100) begin
+        $error("tb_axi_fill: only %0d flushes in the flush phase", flushes);
+        errors++;
+      end
+    end
+
     errors += sb_errors;
     if (mesh_errors + layer_errors + debug_errors != 0) begin
       $error("tb_axi_fill: %0d row client errors", mesh_errors + layer_errors + debug_errors);
