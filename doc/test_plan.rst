@@ -763,6 +763,11 @@ release_roll0            full size, three frames, all raw, steady       stream, 
                          (eye 1)
 release_roll_plus10      as release_roll0 at roll +10                   stream, amplification at most 1.15
 release_roll_minus10     as release_roll0 at roll -10                   stream, amplification at most 1.15
+release_crowded_scale08  as release_roll0 at roll -8 (eye 0) and -6.5   stream, amplification at most 1.15
+                         (eye 1), both at scale 0.8, where the most
+                         live tiles share one cache set
+release_crowded_scale10  as release_crowded_scale08 at roll -7.5 scale  stream, amplification at most 1.15
+                         1.0 (eye 0) and roll -6 scale 0.9 (eye 1)
 release_band             full-width band of 512 lines at roll -10 and   stream, amplification at most 1.15
                          +10, scale 0.8, two frames
 release_accuracy         one frame per eye, noise, lens mesh with       accuracy
