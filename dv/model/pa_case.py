@@ -22,6 +22,7 @@ PASS_THROUGH = ('disp', 'frames', 'pose', 'commit_lead', 'axi', 'err', 'stall', 
                 'expect', 'toggle', 'shadow', 'commit_swap', 'amplify', 'lead_min', 'restart', 'irq',
                 'w1c')
 EXTRA_REGISTERS = ('PREFETCH',)
+DEBUG_READ_TARGETS = ('hdr_cache',)
 DEFAULT_PREFETCH = 4
 
 
@@ -121,6 +122,17 @@ def parse_motion_options(words):
     return options
 
 
+def parse_debug_reads(words):
+    eye, target, low, high = int(words[0]), words[1], int(words[2]), int(words[3])
+    if len(words) != 4 or eye not in (0, 1):
+        raise CaseError('debug_reads takes an eye, a target and the shortest and longest interval')
+    if target not in DEBUG_READ_TARGETS:
+        raise CaseError('debug_reads target %r is not one of %s' % (
+            target, ', '.join(DEBUG_READ_TARGETS)))
+    if not 1 <= low <= high:
+        raise CaseError('debug_reads interval %d to %d is empty' % (low, high))
+
+
 def parse_description(path):
     name = os.path.splitext(os.path.basename(path))[0]
     case = CaseDescription(name)
@@ -149,6 +161,10 @@ def parse_line(case, key, words):
         case.display = tuple(parse_number(word) for word in words[:5])
         return
     if key in PASS_THROUGH:
+        case.lines.append(' '.join([key] + words))
+        return
+    if key == 'debug_reads':
+        parse_debug_reads(words)
         case.lines.append(' '.join([key] + words))
         return
 

@@ -2465,6 +2465,210 @@ module pa_tb_cpu
   endtask
 
   // ==========================================================================
+  // Debug reads at random intervals
+  // ==========================================================================
+
+  // A case line "debug_reads E hdr_cache LOW HIGH" starts a HDR_CACHE read
+  // of a random line of eye E every LOW to HIGH core clocks, from the end of
+  // programming to the end of the last frame. Each read holds the header
+  // lookups, so header prefetches wait on their port. One read in four
+  // fetches the sector and the others the line status, whose result fits in
+  // DBG_DATA0, to keep the bus time of a read short. A read that outlasts its
+  // interval delays the next one, and the checks file of the eye gives the
+  // spacing as issued.
+  //
+  // Each eye takes the bus under an owner of its own, because two services
+  // under one owner would interleave their transfers.
+  localparam int OWNER_DEBUG_READS = 21;
+  localparam int HDR_STATE_INVALID = 0;
+  localparam int HDR_STATE_PENDING = 1;
+  localparam int HDR_STATE_VALID = 2;
+  localparam int HDR_STATE_BAD = 3;
+
+  int debug_reads_states[EYES][4];
+  int debug_reads_sectors[EYES];
+  int debug_reads_zero[EYES];
+
+  function automatic void check_hdr_status(int eye, int line, bit [31:0] status, int first,
+                                           int last);
+    int state = int'(status[1:0]);
+    int column = int'(status[13:8]);
+    int row = int'(status[22:16]);
+    int sectors_per_row = (source_width(eye) / 8 + 7) / 8;
+    int sector_rows = (source_height(eye) / 8 + 3) / 4;
+    longint address = reg_address(eye, 'h018, 5) + 32 * longint'(sectors_per_row * row + column);
+    string name = $sformatf("eye %0d frame %0d HDR_CACHE line %0d", eye, first, line);
+
+    debug_reads_states[eye][state]++;
+    if (status[31:23] != '0 || status[15:14] != '0 || status[7:3] != '0)
+      tb_error($sformatf("%s status has reserved bits set: %h", name, status));
+    if (state == HDR_STATE_INVALID) begin
+      if (column != 0 || row != 0)
+        tb_error($sformatf("%s invalid but names sector (%0d, %0d)", name, column, row));
+      return;
+    end
+    if (column % (HDR_LINES / 4) != line / 4 || column >= sectors_per_row || row >= sector_rows)
+      tb_error($sformatf("%s holds sector (%0d, %0d), not one of its set", name, column, row));
+    if (state == HDR_STATE_PENDING && !status[2])
+      tb_error($sformatf("%s pending without LOCKED: %h", name, status));
+    if (state == HDR_STATE_BAD && sector_fail_frames(eye, address, first, last) == 0)
+      tb_error($sformatf("%s is bad, but sector %h reads without error", name, address));
+  endfunction
+
+  // A line that is not valid reads zero, so any other result must be one of
+  // the sectors that the line can hold
+  function automatic void check_hdr_sector(int eye, int line, bit [255:0] data, int first);
+    int sets = HDR_LINES / 4;
+    int sectors_per_row = (source_width(eye) / 8 + 7) / 8;
+    int sector_rows = (source_height(eye) / 8 + 3) / 4;
+    longint hdr = reg_address(eye, 'h018, 5);
+    if (data == '0) begin
+      debug_reads_zero[eye]++;
+      return;
+    end
+    for (int column = line / 4; column < sectors_per_row; column += sets) begin
+      for (int row = 0; row < sector_rows; row++) begin
+        longint address = hdr + 32 * longint'(sectors_per_row * row + column);
+        if (data == pa_tb_mem_pkg::mem_word(eye, address)) begin
+          debug_reads_sectors[eye]++;
+          return;
+        end
+      end
+    end
+    tb_error($sformatf(
+             "eye %0d frame %0d HDR_CACHE line %0d returns %h, which is no sector of its set",
+             eye,
+             first,
+             line,
+             data[63:0]
+             ));
+  endfunction
+
+  // The bus is left to the other eye while the read completes. Returns the
+  // time of the START write.
+  task automatic hdr_debug_read(int eye, int line, bit status, output bit [255:0] data,
+                                output bit err, output longint start_ps, output bit ok);
+    bit [15:0] base = eye_base(eye);
+    bit [31:0] ctrl;
+    bit [31:0] word;
+    int waited = 0;
+    data = '0;
+    err = 1'b0;
+    start_ps = 0;
+
+    while (timed_hold.or() != 0) @(posedge clk);
+    bus_acquire(OWNER_DEBUG_READS + eye);
+    reg_write(base + EYE_DBG_ADDR_LO, 32'(line) | (status ? 32'h80 : 32'h0), ok);
+    if (ok) reg_write(base + EYE_DBG_CTRL, 32'h1 | (32'(DBG_HDR_CACHE) << 4), ok);
+    start_ps = now_ps();
+    bus_release(OWNER_DEBUG_READS + eye);
+    wait_clocks(2);
+
+    while (timed_hold.or() != 0) @(posedge clk);
+    bus_acquire(OWNER_DEBUG_READS + eye);
+    while (ok) begin
+      reg_read(base + EYE_DBG_CTRL, ctrl, ok);
+      waited += 2;
+      if (!ok || (!ctrl[8] && ctrl[9])) break;
+      if (waited > DEBUG_TIMEOUT_CLOCKS) begin
+        tb_error($sformatf(
+                 "eye %0d HDR_CACHE read of line %0d never completed, DBG_CTRL %h", eye, line, ctrl
+                 ));
+        ok = 1'b0;
+      end
+    end
+    if (ok) begin
+      if (int'(ctrl[5:4]) != DBG_HDR_CACHE)
+        tb_error($sformatf(
+                 "eye %0d DBG_CTRL target reads %0d, expected %0d", eye, ctrl[5:4], DBG_HDR_CACHE));
+      err = ctrl[10];
+    end
+    for (int k = 0; k < (status ? 1 : 8) && ok; k++) begin
+      reg_read(base + EYE_DBG_DATA0 + 16'(4 * k), word, ok);
+      data[32*k+:32] = word;
+    end
+    bus_release(OWNER_DEBUG_READS + eye);
+  endtask
+
+  task automatic debug_reads_service(int eye);
+    pa_tb_eye_cfg cfg = tb_case.eye[eye];
+    pa_tb_rng draw = new(seed * 29 + longint'(eye) + 3);
+    longint next_ps;
+    longint last_start_ps = -1;
+    longint gap_sum = 0;
+    longint gap_min = 0;
+    longint gap_max = 0;
+    int gaps = 0;
+    int reads = 0;
+    bit ok;
+    if (cfg.debug_reads_target == "") return;
+    wait (programmed);
+    if (checks_on)
+      tb_error($sformatf("debug_reads on eye %0d share the debug window with the debug checks",
+                         eye));
+    next_ps = now_ps();
+
+    while (!test_done && disp_frame < tb_case.frames) begin
+      int line = int'(draw.range(0, HDR_LINES - 1));
+      bit status = draw.range(0, 3) != 0;
+      int first = disp_frame < 0 ? 0 : disp_frame;
+      longint start_ps;
+      bit [255:0] data;
+      bit err;
+
+      while (now_ps() < next_ps) @(posedge clk);
+      next_ps = now_ps() + draw.range(cfg.debug_reads_low, cfg.debug_reads_high) * P;
+      hdr_debug_read(eye, line, status, data, err, start_ps, ok);
+      if (!ok) begin
+        wait (programmed);
+        next_ps = now_ps();
+        last_start_ps = -1;
+        continue;
+      end
+
+      // Start-to-start spacing as issued on the bus
+      if (last_start_ps >= 0) begin
+        longint gap = (start_ps - last_start_ps) / P;
+        gap_sum += gap;
+        gap_min = gaps == 0 || gap < gap_min ? gap : gap_min;
+        gap_max = gap > gap_max ? gap : gap_max;
+        gaps++;
+      end
+      last_start_ps = start_ps;
+
+      reads++;
+      if (err) tb_error($sformatf("eye %0d HDR_CACHE read of line %0d set ERR", eye, line));
+      if (status) check_hdr_status(eye, line, data[31:0], first, disp_frame < 0 ? 0 : disp_frame);
+      else check_hdr_sector(eye, line, data, first);
+    end
+
+    $fwrite(checks_fd[eye],
+            "debug_reads hdr_cache %0d reads %0d to %0d clocks apart, mean %0d, lines invalid %0d pending %0d valid %0d bad %0d, sectors %0d zero %0d\n",
+            reads, gap_min, gap_max, gaps > 0 ? gap_sum / gaps : 0, debug_reads_states[eye][0],
+            debug_reads_states[eye][1], debug_reads_states[eye][2], debug_reads_states[eye][3],
+            debug_reads_sectors[eye], debug_reads_zero[eye]);
+    tb_note($sformatf(
+            "eye %0d: %0d HDR_CACHE reads, mean %0d clocks apart, %0d lines valid, %0d sectors returned",
+            eye,
+            reads,
+            gaps > 0 ? gap_sum / gaps : 0,
+            debug_reads_states[eye][HDR_STATE_VALID],
+            debug_reads_sectors[eye]
+            ));
+    if (debug_reads_states[eye][HDR_STATE_VALID] == 0 || debug_reads_sectors[eye] == 0)
+      tb_error($sformatf(
+               "eye %0d: %0d HDR_CACHE reads found no valid line or returned no sector", eye, reads));
+  endtask
+
+  initial begin
+    wait (case_loaded);
+    fork
+      debug_reads_service(0);
+      debug_reads_service(1);
+    join_none
+  end
+
+  // ==========================================================================
   // Start
   // ==========================================================================
 

@@ -298,6 +298,9 @@ package pa_tb_pkg;
     pa_tb_event stalls[$];
     pa_tb_event toggles[$];
     string expect_kind[int];
+    string debug_reads_target = "";
+    int debug_reads_low;
+    int debug_reads_high;
     int shadow_frame[$];
     int shadow_reg[$];
     bit [31:0] shadow_value[$];
@@ -567,6 +570,18 @@ package pa_tb_pkg;
               ) != 4 || eye_index < 0 || eye_index >= EYES)
             bad_line(path, number, text);
           else eye[eye_index].swap_lead[a] = b;
+        end
+        "debug_reads": begin
+          if ($sscanf(
+                  line, "%s %d %s %d %d", key, eye_index, kind, a, b
+              ) != 5 || eye_index < 0 || eye_index >= EYES || kind != "hdr_cache" || a < 1 ||
+                  b < a) begin
+            bad_line(path, number, text);
+          end else begin
+            eye[eye_index].debug_reads_target = kind;
+            eye[eye_index].debug_reads_low = a;
+            eye[eye_index].debug_reads_high = b;
+          end
         end
         // Read by the frame comparison only
         "amplify", "lead_min": ;
