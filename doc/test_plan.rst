@@ -500,6 +500,12 @@ top-pose_sweep           pose commits stepped one clock a slice from 6  exact
 top-prefetch_zero        PREFETCH.LEAD 0, eye 1 all raw at roll 0 and   exact_or_underflow, prefetch counters at 0,
                          scale 0.8, two frames                          no tile or header read before the latch of
                                                                         slice 0
+top-hdr_prefetch_end     36 x 32 window at scale 1/8 on constant        exact, no header prefetch dropped at the
+                         tiles, so a header prefetch waits on its port  end of a frame (bound checkers), HDR_CACHE
+                         when the eye finishes the frame,               status and sector reads as specified
+                         PREFETCH.LEAD 1 and 3, latency 20 to 100 ns,
+                         HDR_CACHE reads every 10 to 30 clocks on both
+                         eyes, three frames
 top-latch_lead_min       LATCH_LEAD 1, commits swept across the latch   exact_or_underflow, every latch within 8
                                                                         display clocks of its event, legal tags
 top-latch_lead_short     LATCH_LEAD 259 (1.33 lines), commits swept     as top-latch_lead_min
