@@ -18,6 +18,8 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 # its mesh walk and mesh lane; the scan-ahead generator, the lookup, the
 # sampler, the decoder, the compositor and the directory likewise. The
 # directory parts and the tile store are built at the reduced configuration.
+# The display timing, which holds every clock crossing of the shared units,
+# is also laid out on its own.
 #
 # Units past 20,000 cells run one at a time with the whole memory cap, units
 # of 10,000 to 20,000 two at a time and smaller units three at a time, each
@@ -40,7 +42,7 @@ PNR_SMALL_DEFAULT="pa_nsplit_flat pa_coord_out_flat pa_fill_ring_flat pa_mesh_sp
   pa_tile_dir_write_flat pa_mesh_blend_flat pa_scan_box_tile_flat pa_dbg_route_flat
   pa_sample_taps_flat pa_tile_dir_ctl_flat pa_tile_dir_fill_flat pa_coord_sum_flat pa_mesh_lane_step_flat
   pa_tile_dir_queue_flat pa_decomp_ctrl_flat pa_cache_dbg_flat pa_mesh_walk_seq_flat
-  pa_frame_ctrl_flat pa_tile_dir_set_flat"
+  pa_frame_ctrl_flat pa_tile_dir_set_flat pa_disp_timing_flat"
 
 PNR_UNITS=${PNR_UNITS:-"$PNR_LARGE_DEFAULT $PNR_MEDIUM_DEFAULT $PNR_SMALL_DEFAULT"}
 PNR_MEM_TOTAL=${PNR_MEM_TOTAL:-21474836480}
