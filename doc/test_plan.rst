@@ -776,6 +776,8 @@ release_crowded_scale08  as release_roll0 at roll -8 (eye 0) and -6.5   stream, 
                          live tiles share one cache set
 release_crowded_scale10  as release_crowded_scale08 at roll -7.5 scale  stream, amplification at most 1.15
                          1.0 (eye 0) and roll -6 scale 0.9 (eye 1)
+release_crowded_lead     as eye 0 of release_crowded_scale08 on both    stream, amplification at most 1.15
+                         eyes, PREFETCH.LEAD 2 (eye 0) and 3 (eye 1)
 release_band             full-width band of 512 lines at roll -10 and   stream, amplification at most 1.15
                          +10, scale 0.8, two frames
 release_accuracy         one frame per eye, noise, lens mesh with       accuracy
