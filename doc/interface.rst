@@ -1479,7 +1479,11 @@ not counted.
 
 Under the conditions of section 16.2, with the lens mesh disabled and steady
 head motion (each slice's pose continues the motion of the slice before it),
-the amplification of every frame is at most 1.15. With a lens mesh whose
+the amplification of every frame is at most 1.15, except where the most live
+tiles share one cache set (section 17.7). At roll -8 degrees and scale 0.8 a
+full-size frame reads up to 1.17 times its footprint at PREFETCH.LEAD 4,
+because tiles of the crowded sets are replaced before demand reaches them, and
+at PREFETCH.LEAD 2 it reads 1.02 times its footprint. With a lens mesh whose
 channels part beyond the limit of section 16.4, tiles can be fetched again
 within a frame, and the amplification is not bounded. Neither is it bounded in
 a frame where a pose step moves the source window back over rows that the

@@ -47,13 +47,30 @@ K-4   AXI port below one beat per clock at the     unit-axi_fill: 0.828, 0.830 a
                                                    ns). The fill ring releases in ticket
                                                    order, so finished tiles wait behind a slow
                                                    head read
-K-6   Set occupancy above the ways                 make occupancy fails: up to 10 live tiles
-                                                   in one set of 8 ways with the identity mesh
-                                                   (roll -9 to -6 degrees, scale 0.8 to 1.0).
-                                                   The replacement keeps the full-size roll
-                                                   amplification at 1.004 to 1.079 (make
-                                                   release), but a crowded set still costs
-                                                   refetches
+K-6   Amplification above the target in        make release, release_crowded_scale08
+      crowded cache sets                           (three full-size frames, all raw, 150 ns
+                                                   to 1 us, PREFETCH.LEAD 4): at roll -8 and
+                                                   scale 0.8 eye 0 reads 1.164, 1.159 and
+                                                   1.156 times its footprint, above the
+                                                   target of 1.15, with no underflow. This is
+                                                   a missed target. make occupancy finds up to
+                                                   10 live tiles in one set of 8 ways at roll
+                                                   -9 to -6 degrees and scale 0.8 to 1.0, and
+                                                   tiles of such sets are evicted before
+                                                   demand reaches them (19 % of demand misses
+                                                   not covered by a prefetch, about 21,000
+                                                   drop reports per frame lost from the full
+                                                   retry buffer). The other crowded poses
+                                                   stay within the target: roll -6.5 at scale
+                                                   0.8 reads 1.133 to 1.134, roll -6 at scale
+                                                   0.9 1.037 to 1.043 and roll -7.5 at scale
+                                                   1.0 1.009 (release_crowded_scale08 and
+                                                   release_crowded_scale10). At roll -8 and
+                                                   scale 0.8 a shorter lead reads 1.012 to
+                                                   1.014 at PREFETCH.LEAD 2 and 1.095 to 1.099
+                                                   at LEAD 3, with no underflow
+                                                   (release_crowded_lead), and LEAD 1
+                                                   underflows at roll 0 (K-12)
 K-7   Layout of the units still open               make pnr has laid out 34 of the 61 unit
                                                    wrappers clean with the current
                                                    constraints, 3 of them (pa_hdr_cache_flat,
