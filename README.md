@@ -230,16 +230,24 @@ the directory and the tile store at the reduced build. The units are listed
 in the following table, largest first, with the cell count after layout or,
 where no layout has run, from the flow's synthesis step.
 
-34 of the 61 units have been laid out with the current constraints, and
+37 of the 62 units have been laid out with the current constraints, and
 every one of them passed, with every net routed, no DRC violation and no
-negative slack. 31 of them ran on their current RTL. The other three ran on
+negative slack. 34 of them ran on their current RTL. The other three ran on
 the RTL before the RAM wrappers were rewritten, which yosys proved equivalent
 to the old ones at every parameter set of the design, and their rows say so.
-The other 27 units have no clean layout on their current RTL (known issues
-K-7). Units below 10,000 cells took 8 to 60 minutes each on this 8-core
+The other 25 units have no clean layout on their current RTL (known issues
+K-7). Units below 10,000 cells took 5 to 60 minutes each on this 8-core
 machine while other work ran, and pa_persp_div_flat (21,850 cells),
 pa_tile_gather_flat (21,259) and pa_decomp_row_flat (15,219) took 37, 39 and
 67 minutes.
+
+Every path between the two clocks is held to one core period (3,125 ps) of
+datapath delay, without hold checks between the clocks, and the crossing
+columns give its worst slack. Only pa_out_fifo_flat and pa_disp_timing_flat
+have both clocks, and they hold every crossing of the design, the
+FALLBACK_COLOR capture among them. The single-clock units laid out before
+the clock groups were replaced by these bounds have no path that the change
+touches, so their rows stand.
 
 | Unit | Size | Cells | Result |
 |---|---|---|---|
@@ -265,7 +273,7 @@ pa_tile_gather_flat (21,259) and pa_decomp_row_flat (15,219) took 37, 39 and
 | pa_sample_window_flat | one channel window of the sampler | 11,270 | Not run |
 | pa_compositor_pixel_flat | one blend lane of the compositor | 11,030 | Not run |
 | pa_sample_merge_flat | merge stage of the sampler | 10,532 | Not run |
-| pa_scan_half_flat | one half of the request filter | 10,167 | Stopped after four iterations of detailed route (292 violations left) to free the machine, so it has no result |
+| pa_scan_half_flat | one half of the request filter | 10,091 | 1,402.2 um2, 10,215 nets routed and 0 unrouted, 0 DRC violations; setup +63.3 / +693.5 ps, hold +87.4 / +48.6 ps (WC / BC) |
 | pa_nsplit_flat | one split by N | 7,302 | 954.0 um2, 7,361 nets routed and 0 unrouted, 0 DRC violations; setup +730.3 / +1,519.0 ps, hold +64.3 / +31.8 ps (WC / BC) |
 | pa_coord_out_flat | output stage of the coordinate generator | 9,147 | Not run |
 | pa_fill_ring_flat | whole | 8,752 | An attempt with a share of 3.2 GB ran out of memory in detailed route. A second run was stopped in detailed route to free the machine, so it has no result |
@@ -276,7 +284,7 @@ pa_tile_gather_flat (21,259) and pa_decomp_row_flat (15,219) took 37, 39 and
 | pa_decomp_pixel_flat | one pixel unpack of the decoder | 6,294 | Routed, but the constraints then put its output port pixel in the display domain, so no path was timed and the run is no result. The constraints now name the stream ports in full, and with them its input-to-output path misses setup by 508 ps before repair. Not yet run again |
 | pa_counters_flat | whole | 7,562 | 1,105.8 um2, 7,640 nets routed and 0 unrouted, 0 DRC violations; setup +1,444.9 / +1,824.6 ps, hold +98.2 / +50.2 ps (WC / BC) |
 | pa_tile_record_flat | record stage of the lookup | 7,144 | 1,031.8 um2, 7,933 nets routed and 0 unrouted, 0 DRC violations; setup +1,039.3 / +1,163.8 ps, hold +102.7 / +50.7 ps (WC / BC) |
-| pa_scan_filter_flat | filter of the request filter | 5,154 | Laid out clean on the RTL before the tile-stage origin got its reset (642.2 um2, 0 DRC, setup +750.2 / +1,020.5 ps, hold +78.5 / +46.0 ps). Not yet run on the current RTL |
+| pa_scan_filter_flat | filter of the request filter | 5,054 | 642.6 um2, 5,278 nets routed and 0 unrouted, 0 DRC violations; setup +698.1 / +993.3 ps, hold +89.4 / +47.4 ps (WC / BC) |
 | pa_coord_delay_flat | delay line of the coordinate generator | 5,867 | 1,618.0 um2, 6,387 nets routed and 0 unrouted, 0 DRC violations; setup +877.0 / +1,056.0 ps, hold +39.9 / +23.5 ps (WC / BC). A first run ran out of its 3 GB share in detailed route |
 | pa_scan_box_mesh_flat | mesh bounds of the probe box | 4,727 | Not run |
 | pa_tile_dir_way_flat | one way of the directory, reduced build | 4,477 | 623.6 um2, 4,605 nets routed and 0 unrouted, 0 DRC violations; setup +1,541.5 / +1,874.7 ps, hold +104.3 / +51.6 ps (WC / BC) |
@@ -284,10 +292,10 @@ pa_tile_gather_flat (21,259) and pa_decomp_row_flat (15,219) took 37, 39 and
 | pa_recip_flat | one reciprocal | 4,392 | 562.8 um2, 4,426 nets routed and 0 unrouted, 0 DRC violations; setup +1,553.7 / +1,907.5 ps, hold +63.4 / +32.4 ps (WC / BC) |
 | pa_bilinear_flat | one bilinear filter of the sampler | 4,125 | 515.3 um2, 4,165 nets routed and 0 unrouted, 0 DRC violations; setup +1,155.2 / +1,719.6 ps, hold +94.2 / +69.2 ps (WC / BC) |
 | pa_sample_issue_flat | issue stage of the sampler | 5,155 | 694.8 um2, 5,619 nets routed and 0 unrouted, 0 DRC violations; setup +319.4 / +830.2 ps, hold +104.1 / +51.5 ps (WC / BC) |
-| pa_axi_rd_flat | whole | 4,655 | 538.7 um2, 5,191 nets routed and 0 unrouted, 0 DRC violations; setup +440.2 / +885.9 ps, hold +104.4 / +51.6 ps (WC / BC) |
+| pa_axi_rd_flat | whole | 4,797 | 545.2 um2, 5,330 nets routed and 0 unrouted, 0 DRC violations; setup +477.3 / +907.1 ps, hold +104.1 / +51.6 ps (WC / BC). A first run on this RTL ran out of a 4 GB share in detailed route |
 | pa_scan_walk_flat | walk of the scan-ahead generator | 3,930 | Stopped at pin placement, because its 2,008 port bits did not fit the edge of a 40 % die. The larger die that it now has has not run |
 | pa_tile_match_flat | one match lane of the lookup | 3,936 | 489.4 um2, 4,354 nets routed and 0 unrouted, 0 DRC violations; setup +111.6 / +734.6 ps, hold +324.9 / +248.0 ps (WC / BC) |
-| pa_out_fifo_flat | whole | 4,508 | 2,842.6 um2, 5,658 nets routed and 0 unrouted, 0 DRC violations; setup +1,095.2 / +1,178.7 ps (core); +1,579.4 / +1,660.1 ps (disp), hold +91.4 / +42.6 ps (core); +89.2 / +12.6 ps (disp) (WC / BC). Run on the current RTL, with the gray counter and held-bus crossing wrappers |
+| pa_out_fifo_flat | whole | 4,508 | 2,842.6 um2, 5,658 nets routed and 0 unrouted, 0 DRC violations; setup +1,095.2 / +1,178.7 ps (core); +1,579.4 / +1,660.1 ps (disp), hold +91.4 / +42.6 ps (core); +89.2 / +12.6 ps (disp); crossing +2,039.4 / +2,118.7 ps core to display, +2,963.1 / +3,051.6 ps display to core (WC / BC) |
 | pa_coord_ctl_flat | control of the coordinate generator | 4,241 | 778.9 um2, 4,867 nets routed and 0 unrouted, 0 DRC violations; setup +1,444.9 / +1,847.1 ps, hold +50.6 / +26.5 ps (WC / BC) |
 | pa_tile_dir_write_flat | write stage of the directory, reduced build | 3,650 | 428.5 um2, 4,528 nets routed and 0 unrouted, 0 DRC violations; setup +669.5 / +993.1 ps, hold +94.7 / +43.8 ps (WC / BC). On its 12 % die |
 | pa_mesh_blend_flat | one blend of the mesh walk | 2,933 | 348.3 um2, 2,985 nets routed and 0 unrouted, 0 DRC violations; setup +939.6 / +1,618.9 ps, hold +106.3 / +52.3 ps (WC / BC) |
@@ -298,11 +306,12 @@ pa_tile_gather_flat (21,259) and pa_decomp_row_flat (15,219) took 37, 39 and
 | pa_tile_dir_fill_flat | fill-request merge of the directory, reduced build | 2,054 | 289.1 um2, 2,127 nets routed and 0 unrouted, 0 DRC violations; setup +961.1 / +1,121.1 ps, hold +103.5 / +50.5 ps (WC / BC). Laid out on the RTL before the RAM wrappers were rewritten, which yosys proved equivalent to the old ones at every parameter set of the design |
 | pa_coord_sum_flat | one sum lane of the coordinate generator | 2,290 | 331.1 um2, 2,557 nets routed and 0 unrouted, 0 DRC violations; setup +1,574.7 / +1,913.6 ps, hold +105.8 / +51.8 ps (WC / BC) |
 | pa_mesh_lane_step_flat | step control of the mesh lane | 2,729 | 463.5 um2, 3,085 nets routed and 0 unrouted, 0 DRC violations; setup +662.4 / +956.3 ps, hold +56.1 / +30.4 ps (WC / BC) |
-| pa_tile_dir_queue_flat | queue of the directory, reduced build | 1,536 | 221.3 um2, 1,631 nets routed and 0 unrouted, 0 DRC violations; setup +588.8 / +963.8 ps, hold +102.6 / +50.7 ps (WC / BC) |
+| pa_tile_dir_queue_flat | queue of the directory, reduced build | 1,539 | 219.4 um2, 1,634 nets routed and 0 unrouted, 0 DRC violations; setup +765.5 / +1,028.6 ps, hold +102.4 / +50.7 ps (WC / BC) |
 | pa_decomp_ctrl_flat | control of the decoder | 1,059 | 143.1 um2, 1,109 nets routed and 0 unrouted, 0 DRC violations; setup +909.2 / +1,095.6 ps, hold +104.2 / +51.4 ps (WC / BC) |
 | pa_cache_dbg_flat | whole | 1,681 | 143.6 um2, 2,215 nets routed and 0 unrouted, 0 DRC violations; setup +1,065.7 / +1,164.9 ps, hold +105.2 / +52.3 ps (WC / BC) |
 | pa_mesh_walk_seq_flat | stepping of the mesh walk | 477 | 64.3 um2, 503 nets routed and 0 unrouted, 0 DRC violations; setup +886.5 / +1,081.6 ps, hold +68.5 / +34.7 ps (WC / BC) |
 | pa_frame_ctrl_flat | whole | 340 | 39.6 um2, 384 nets routed and 0 unrouted, 0 DRC violations; setup +760.8 / +1,034.3 ps, hold +115.3 / +56.2 ps (WC / BC) |
+| pa_disp_timing_flat | display timing of the shared units | 1,917 | 283.8 um2, 1,964 nets routed and 0 unrouted, 0 DRC violations; setup +1,965.3 / +2,081.4 ps (core); +2,720.7 / +2,882.5 ps (disp), hold +97.7 / +48.2 ps (core); +87.0 / +42.7 ps (disp); crossing +2,082.6 / +2,138.3 ps core to display, +1,670.6 / +1,757.1 ps display to core (WC / BC) |
 | pa_tile_dir_set_flat | one set of the directory, reduced build | 241 | 30.0 um2, 262 nets routed and 0 unrouted, 0 DRC violations; setup +907.6 / +1,091.9 ps, hold +128.7 / +63.1 ps (WC / BC) |
 
 The parents of the split units hold no logic of their own beyond a few
