@@ -71,7 +71,7 @@ K-6   Amplification above the target in        make release, release_crowded_sca
                                                    at LEAD 3, with no underflow
                                                    (release_crowded_lead), and LEAD 1
                                                    underflows at roll 0 (K-12)
-K-7   Layout of the units still open               make pnr has laid out 34 of the 61 unit
+K-7   Layout of the units still open           make pnr has laid out 38 of the 62 unit
                                                    wrappers clean with the current
                                                    constraints, 3 of them (pa_hdr_cache_flat,
                                                    pa_tile_dir_fill_flat,
@@ -79,7 +79,7 @@ K-7   Layout of the units still open               make pnr has laid out 34 of t
                                                    the RAM wrappers were rewritten, which
                                                    yosys proved equivalent at every parameter
                                                    set of the design. The layout table of the
-                                                   README names the 27 that are open. Most
+                                                   README names the 24 that are open. Most
                                                    were not reached, because the machine held
                                                    one large layout at a time beside the other
                                                    work. pa_tile_store_flat missed in both of
@@ -96,11 +96,7 @@ K-7   Layout of the units still open               make pnr has laid out 34 of t
                                                    output was wrongly timed in the display
                                                    domain, and with the corrected constraints
                                                    its input-to-output path misses setup by
-                                                   508 ps before repair. pa_shared_flat and
-                                                   pa_scan_filter_flat have not run on their
-                                                   current RTL, and pa_shared_flat ran out of
-                                                   a 9 GB cap twice with the earlier
-                                                   constraints
+                                                   508 ps before repair
 K-8   Retry buffer overflows at full size          release_accuracy (final tree): eye 0
                                                    retried 5,267 dropped prefetches and
                                                    discarded 4,539 reports from a full buffer,

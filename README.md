@@ -9,13 +9,14 @@ pixels per display clock to the panel. The core clock is 320 MHz and the
 display clock 232 MHz. The target library is ASAP7 with SRAM macros.
 
 This tree is a release candidate and is not yet release 1.0, because make
-pnr has not laid out every unit clean. Of the release checks, make lint, make
+pnr has not laid out every unit clean (known issues K-7) and one pose misses
+the fetch amplification target (K-6). Of the release checks, make lint, make
 elab, make test, make coverage, make formal and make mutants pass on this
-tree, make gates passes on the netlist of this tree's RTL (section Layout),
-and make release and make synth passed on earlier trees of the design, as
-the tables below state, and have not run since the RTL changes of this tree.
-The layouts of the units marked in the layout table are still open (known
-issues K-7). The
+tree, and make gates passes on the netlist of this tree's RTL (section
+Layout). The crowded-pose release cases ran on a tree whose RTL differs from
+this one only in an equal form of the read engine's busy term. The other
+release cases and make synth passed on earlier trees of the design, as the
+tables below state, and have not run since. The
 port, register and data-format specification is doc/interface.rst, the
 review findings and the tests that cover them are in doc/design_review.rst,
 and doc/known_issues.rst lists what is still open.
@@ -172,6 +173,8 @@ The results are listed in the following table.
 | Directory never chooses a pinned, held or pending way as victim (one half, 2 sets of 8 ways) | proved unbounded (k-induction with three invariants) | proof | make formal |
 | Time of each proof in a clean-clone CI run pinned to 2 cores beside make test | 97 s or less (out_fifo 97 s, fill_busy 85 s, tile_dir_reach 71 s, tile_dir 41 s), against a limit of 420 s | a third of the limit | make formal |
 | Time of each proof in a clean-clone CI run on 8 cores beside make test (tree 3cb5dd0) | 96 s wall or less (out_fifo 96 s, layer_reach 87 s, sample_reach 82 s, sample_bound 81 s), against a limit of 420 s | a third of the limit | make formal |
+| Full size, three frames, both eyes, all raw, steady head motion, latency 150 ns to 1 us, PREFETCH.LEAD 4, at the poses with the most live tiles per set: roll -8 and -6.5 at scale 0.8, roll -7.5 at scale 1.0, roll -6 at scale 0.9 | no underflow in any frame; amplification per frame 1.164, 1.159, 1.156 at roll -8 (above the target, K-6), 1.133 to 1.134 at roll -6.5, 1.009 at roll -7.5 scale 1.0, 1.037 to 1.043 at roll -6 scale 0.9; smallest lead 5.23 lines | no underflow, at most 1.15 | make release (release_crowded_scale08, release_crowded_scale10) |
+| Roll -8 at scale 0.8 with shorter prefetch leads, three full-size frames | no underflow; amplification 1.012 to 1.014 at PREFETCH.LEAD 2, 1.095 to 1.099 at LEAD 3 | reported | make release (release_crowded_lead) |
 | Live tiles per 8-way set over roll -10 to +10, scale 0.8 to 1.3, identity mesh | 10 | 8 ways | make occupancy (fails) |
 | Full size, three frames, both eyes, all raw, steady head motion, roll 0, +10 and -10 with scale 0.8 (eye 0) and 1.3 (eye 1), PREFETCH.LEAD 4 | no underflow in any frame; amplification per frame 1.004 / 1.005 at roll 0, 1.011 to 1.013 / 1.007 at +10, 1.046 to 1.051 / 1.007 at -10 (eye 0 / eye 1); smallest lead 2.13 lines (6,543 pixels) | no underflow, at most 1.15 | make release (release_roll0, release_roll_plus10, release_roll_minus10) |
 | Full-width band of 512 lines at roll -10 and +10, scale 0.8, two frames, tree before the prefetch retry | no underflow; amplification 1.069 (eye 0), 1.015 (eye 1) | at most 1.15 | make release (release_band) |
@@ -230,12 +233,12 @@ the directory and the tile store at the reduced build. The units are listed
 in the following table, largest first, with the cell count after layout or,
 where no layout has run, from the flow's synthesis step.
 
-37 of the 62 units have been laid out with the current constraints, and
+38 of the 62 units have been laid out with the current constraints, and
 every one of them passed, with every net routed, no DRC violation and no
-negative slack. 34 of them ran on their current RTL. The other three ran on
+negative slack. 35 of them ran on their current RTL. The other three ran on
 the RTL before the RAM wrappers were rewritten, which yosys proved equivalent
 to the old ones at every parameter set of the design, and their rows say so.
-The other 25 units have no clean layout on their current RTL (known issues
+The other 24 units have no clean layout on their current RTL (known issues
 K-7). Units below 10,000 cells took 5 to 60 minutes each on this 8-core
 machine while other work ran, and pa_persp_div_flat (21,850 cells),
 pa_tile_gather_flat (21,259) and pa_decomp_row_flat (15,219) took 37, 39 and
@@ -243,15 +246,16 @@ pa_tile_gather_flat (21,259) and pa_decomp_row_flat (15,219) took 37, 39 and
 
 Every path between the two clocks is held to one core period (3,125 ps) of
 datapath delay, without hold checks between the clocks, and the crossing
-columns give its worst slack. Only pa_out_fifo_flat and pa_disp_timing_flat
-have both clocks, and they hold every crossing of the design, the
-FALLBACK_COLOR capture among them. The single-clock units laid out before
+columns give its worst slack. Only pa_out_fifo_flat, pa_shared_flat and
+pa_disp_timing_flat (the display timing of pa_shared_flat on its own) have
+both clocks, and they hold every crossing of the design, the FALLBACK_COLOR
+capture among them. The single-clock units laid out before
 the clock groups were replaced by these bounds have no path that the change
 touches, so their rows stand.
 
 | Unit | Size | Cells | Result |
 |---|---|---|---|
-| pa_shared_flat | whole | 29,456 | Not run on the current RTL (crossing wrappers of the display timing). Two earlier attempts ran out of a 9 GB cap in detailed route |
+| pa_shared_flat | whole | 34,047 | 4,796.5 um2, 34,447 nets routed and 0 unrouted, 0 DRC violations; setup +154.4 / +687.3 ps (core); +2,688.7 / +2,875.9 ps (disp), hold +60.7 / +37.7 ps (core); +99.7 / +49.3 ps (disp); crossing +2,899.9 / +3,023.8 ps core to display, +1,656.8 / +1,748.5 ps display to core (WC / BC). Three cores, peak 15.0 GB in detailed route; three earlier attempts ran out of caps of 9, 9 and 13 GB |
 | pa_decomp_row_flat | row extract of the decoder | 15,219 | 1,437.1 um2, 17,278 nets routed and 0 unrouted, 0 DRC violations; setup +182.3 / +696.5 ps, hold +335.4 / +253.7 ps (WC / BC). On a 14 % die, after its 40 % die had no room for its 2,540 port bits |
 | pa_hdr_cache_flat | whole | 26,222 | 4,674.4 um2, 26,969 nets routed and 0 unrouted, 0 DRC violations; setup +321.9 / +820.1 ps, hold +26.8 / +16.7 ps (WC / BC). Laid out on the RTL before the RAM wrappers were rewritten, which yosys proved equivalent to the old ones at every parameter set of the design |
 | pa_persp_div_flat | one divider lane of the coordinate generator | 21,850 | 3,176.1 um2, 21,886 nets routed and 0 unrouted, 0 DRC violations; setup +1,543.1 / +1,932.6 ps, hold +56.6 / +26.2 ps (WC / BC). A first run was ended by the machine running out of memory in detailed route beside other runs |
@@ -320,30 +324,21 @@ counted by yosys with every laid-out child as a black box. The directory's
 ticket counter, prefetch cap, debug port and event counts are laid out as
 pa_tile_dir_ctl.
 
-`make gates` synthesized pa_lsr_top of tree cb8193c at the reduced build
-(2,218,154 cells, 416,454 um2, 2,256 s, peak 5.2 GB) and both of its tests
-pass on that netlist. The tests are listed in the following table.
+`make gates` synthesized pa_lsr_top of tree 52ef2c8, whose RTL is this
+tree's, at the reduced build (2,223,590 cells, 416,982 um2, 1,859 s, peak
+5.3 GB) and both of its tests pass on that netlist. The tests are listed in
+the following table.
 
 | Step | Simulator | Result | Time and memory |
 |---|---|---|---|
-| Window case top-counters_gates (both eyes, one frame of a 256 x 32 window, 6,176 core clocks, latency 150 ns to 1 us with reordering) | Verilator, one library per unit module (clang++-14, -O0) | both eyes bit-exact, no underflow, counter, interrupt and debug checks passed | libraries 522 s (session peak 4.7 GB), case 72 s (193 MB) |
-| Window case top-counters_reduced (both eyes, two frames of a 256 x 256 window, 162 us of simulated time), run by hand with GATES_CASE | Verilator, the same libraries | every frame of both eyes bit-exact, no underflow, amplification and lead as in the RTL run | case 639 s (193 MB) |
-| Reset from X, full sequence (both resets, register writes, a pose, CTRL, one frame of a 16 x 32 window of both eyes) | Icarus, every cell a UDP derived from liberty | the 16 control outputs known in every clock after reset (35,435 checks, 0 errors), one frame per eye with its markers, counters and status | build 48 s at 4.3 GB, run 339 s at 1.6 GB |
-| Control run of the reset test, both resets withheld | Icarus | 620 errors, control outputs unknown, as required | 49 s |
+| Window case top-counters_gates (both eyes, one frame of a 256 x 32 window, 6,176 core clocks, latency 150 ns to 1 us with reordering) | Verilator, one library per unit module (clang++-14, -O0), flop model of syn/gates/pa_gates_dff.v checked against the platform's over 3,999 clocks | both eyes bit-exact, no underflow, counter, interrupt and debug checks passed, every AXI read of both eyes equal to the RTL run of the case (242 and 177 reads) | libraries 708 s (session peak 3.2 GB), case 76 s (194 MB) |
+| Reset from X, full sequence (both resets, register writes, a pose, CTRL, one frame of a 16 x 32 window of both eyes) | Icarus, every cell a UDP derived from liberty | the 16 control outputs known in every clock after reset (35,435 checks, 0 errors), one frame per eye with its markers, counters and status | build 46 s at 4.3 GB, run 341 s at 1.6 GB |
+| Control run of the reset test, both resets withheld | Icarus | 620 errors, control outputs unknown, as required | 46 s |
 
-The earlier divergence of the window case at core clock 462 came from the
-simulation, not from the netlist. Verilator 5.052 simulates the platform's
-model of the flop DFFHQx4 (the only flop of the netlist) wrongly in this
-netlist. The scan-ahead generator's own netlist, replayed against the RTL's
-port trace, agreed with the RTL for 1,501 clocks with a plain rising-edge
-flop and went wrong at clock 459 with the platform model. The window step
-therefore takes the flop from syn/gates/pa_gates_dff.v, which it first
-compares with the platform model in Icarus over 3,999 clocks. The unknown
-ARVALID of the full reset sequence came from the prefetch filter's tile-stage
-origin, which had no reset and whose parity reached the pick of the cache
-halves in both polarities after mapping. It now has a reset. The window
-case's comparison of every AXI read with the RTL run was not made in this
-run, because the RTL run of the case was not in the same work folder.
+The window case runs with the project's own model of the flop DFFHQx4, the
+only flop of the netlist, because Verilator 5.052 simulates the platform's
+model of it wrongly in this netlist (known issues K-28). The two-frame
+window case top-counters_reduced has not run on this netlist.
 
 ## Repository
 
