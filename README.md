@@ -410,6 +410,7 @@ The CI times are listed in the following table.
 | .ci/run from a clean clone on 8 cores with a second make test beside it | 2,498 s (make test 2,087 s wall, 60 passed and 1 known failing, beside a second make test of 2,078 s; make coverage and make formal passed, no proof above 117 s; make mutants 376 s) | 445f979 |
 | .ci/run from a clean clone on 8 cores beside layouts, a gate-level simulation and other builds | make test 2,431 s wall (73 tests, 72 passed and 1 known failing); make elab and make formal passed, longest proof 307 s wall and 62 s of process time; make coverage failed on two proof reach points that the test plan listed with the simulation cover points, and passed on the same data once they were listed apart; make mutants, run apart on the same tree, killed 34 and waived 2 in 905 s | 06b440c |
 | .ci/run from a clean clone pinned to 2 cores, beside layouts and gate-level runs on the other 6 cores | 2,533 s (make test 2,030 s wall and 3,790 CPU seconds, 74 tests, 73 passed and 1 known failing; make elab, make formal and make coverage passed, longest proof 42 s; make mutants killed 33 and waived 2 in 460 s) | e6ec49e |
+| .ci/run from a clean clone on 8 cores, after the layouts and gate-level runs had ended | 1,087 s (make test 765 s wall and 4,711 CPU seconds, 75 tests, 74 passed and 1 known failing; make elab, make formal and make coverage passed, longest proof 40 s, 100.0 % of lines and 99.8 % of branches; make mutants killed 33 and waived 2 in 298 s) | 27d22a7 |
 | .ci/run from a clean clone on 8 cores, with only a stopped layout beside it | 2,160 s (make test 1,626 s wall and 10,580 CPU seconds, 85 tests, 84 passed and 1 known failing; make elab, make formal and make coverage passed, longest proof 96 s; make mutants killed 34 and waived 2 in 481 s) | 3cb5dd0 |
 
 `make model` runs the Murphi models of the tile cache protocol,
