@@ -20,7 +20,7 @@ DEFAULT_CONTENT = os.path.join(REPOSITORY, 'build', 'content')
 
 PASS_THROUGH = ('disp', 'frames', 'pose', 'commit_lead', 'axi', 'err', 'stall', 'reset',
                 'expect', 'toggle', 'shadow', 'commit_swap', 'amplify', 'lead_min', 'restart', 'irq',
-                'w1c')
+                'w1c', 'restart_at', 'dbg_start')
 EXTRA_REGISTERS = ('PREFETCH',)
 DEFAULT_PREFETCH = 4
 

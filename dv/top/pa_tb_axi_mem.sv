@@ -24,6 +24,12 @@ package pa_tb_mem_pkg;
   int mem_pending[EYES];
   longint mem_busy_ps[EYES];
 
+  // Addresses of the latest tile and header reads, from which debug reads
+  // pick slots
+  localparam int RECENT_READS = 64;
+  longint mem_recent_tiles[EYES][$];
+  longint mem_recent_headers[EYES][$];
+
   // Largest number of reads in flight seen on each layer ID
   int mem_layer_peak[EYES][LAYERS];
 
@@ -160,6 +166,8 @@ module pa_tb_axi_mem
     mem_failed_mesh_frame[EYE].delete();
     mem_failed_layer[EYE].delete();
     mem_failed_layer_frame[EYE].delete();
+    mem_recent_tiles[EYE].delete();
+    mem_recent_headers[EYE].delete();
   endtask
 
   initial begin
@@ -187,18 +195,19 @@ module pa_tb_axi_mem
     wait (case_loaded);
     cfg = tb_case.eye[EYE];
     rng = new(seed * 7 + 101 + 64'(EYE));
-    if (!$value$plusargs("ar_ready_pct=%d", ar_ready_pct)) ar_ready_pct = 70;
+    if (!$value$plusargs("ar_ready_pct=%d", ar_ready_pct)) ar_ready_pct = cfg.ar_ready_pct;
     if (!$value$plusargs("r_idle_pct=%d", r_idle_pct)) r_idle_pct = 0;
     if (!$value$plusargs("exokay_pct=%d", exokay_pct)) exokay_pct = cfg.exokay_pct;
     path = $sformatf("%s/mem_eye%0d.hex", case_dir, EYE);
     if (EYE == 0) $readmemh(path, mem_eye0);
     else $readmemh(path, mem_eye1);
     tb_note($sformatf(
-            "eye %0d memory loaded from %s, latency %0d to %0d ns, reorder %0b, %s, EXOKAY %0d %%",
+            "eye %0d memory loaded from %s, latency %0d to %0d ns, arready %0d %%, reorder %0b, %s, EXOKAY %0d %%",
             EYE,
             path,
             cfg.latency_min_ns,
             cfg.latency_max_ns,
+            ar_ready_pct,
             cfg.reorder,
             cfg.interleave ? "interleave" : "no interleave",
             exokay_pct
@@ -306,6 +315,14 @@ module pa_tb_axi_mem
         id_reads[read.id] > mem_layer_peak[EYE][read.id-ID_LAYER_FIRST])
       mem_layer_peak[EYE][read.id-ID_LAYER_FIRST] = id_reads[read.id];
     pending.push_back(read);
+    if (client == CLIENT_TILE) begin
+      mem_recent_tiles[EYE].push_back(read.address);
+      if (mem_recent_tiles[EYE].size() > RECENT_READS) void'(mem_recent_tiles[EYE].pop_front());
+    end else if (client == CLIENT_HEADER) begin
+      mem_recent_headers[EYE].push_back(read.address);
+      if (mem_recent_headers[EYE].size() > RECENT_READS)
+        void'(mem_recent_headers[EYE].pop_front());
+    end
     mem_reads[EYE][int'(client)]++;
     mem_pending[EYE]++;
 

@@ -39,6 +39,7 @@ module pa_tb_cpu
   localparam int OWNER_RESTART = 14;
   localparam int OWNER_PROBE = 15;
   localparam int OWNER_ENABLE = 17;
+  localparam int OWNER_SWEEP = 19;
 
   // A commit this far ahead of the display latch event must be latched
   localparam longint LATCH_MARGIN_PS = 8 * DISP_PERIOD_PS;
@@ -1080,6 +1081,61 @@ module pa_tb_cpu
     end
   endtask
 
+  // DISP_EN is cleared and set again at display clocks from the start of
+  // each frame of a run. Every restart opens the next frame, so a run cuts
+  // consecutive frames. The bus is held from the clear to the set so that
+  // both accesses land on their clocks.
+  localparam int RESTART_GRAB_CLOCKS = 32;
+
+  task automatic restart_at_service();
+    bit ok;
+    foreach (tb_case.rounds[i]) begin
+      pa_tb_round item = tb_case.rounds[i];
+      for (int frame = item.first; frame <= item.last; frame++) begin
+        longint start_ps;
+        longint clear_ps;
+        longint set_ps;
+        int clear_clocks;
+        int set_clocks;
+        do
+        @(posedge clk);
+        while (!(programmed && disp_running && disp_frame >= frame));
+        if (disp_frame != frame) begin
+          tb_error($sformatf("restart in frame %0d missed, the display is in frame %0d", frame,
+                             disp_frame));
+          continue;
+        end
+
+        start_ps = frame_start_time(frame);
+        clear_clocks = int'(rng.range(longint'(item.clear_low), longint'(item.clear_high)));
+        set_clocks = int'(rng.range(longint'(item.set_low), longint'(item.set_high)));
+        clear_ps = start_ps + longint'(clear_clocks) * DISP_PERIOD_PS;
+        set_ps = start_ps + longint'(set_clocks) * DISP_PERIOD_PS;
+        while (now_ps() < clear_ps - RESTART_GRAB_CLOCKS * P) @(posedge clk);
+        bus_acquire(OWNER_RESTART);
+        if (now_ps() > clear_ps - 2 * P) begin
+          tb_error($sformatf("DISP_EN clear in frame %0d could not be placed", frame));
+          bus_release(OWNER_RESTART);
+          continue;
+        end
+        wait_access_at(clear_ps);
+        restart_frame[frame] = 1'b1;
+        write_ctrl(ctrl_value & ~32'h1, ok);
+        if (ok) begin
+          wait_access_at(set_ps);
+          write_ctrl(ctrl_value | 32'h1, ok);
+        end
+        bus_release(OWNER_RESTART);
+        tb_note($sformatf(
+                "frame %0d: DISP_EN cleared %0d and set %0d display clocks after its start",
+                frame,
+                clear_clocks,
+                set_clocks
+                ));
+      end
+    end
+  endtask
+
   // ==========================================================================
   // Frame service: shadow commits, counters and expectations
   // ==========================================================================
@@ -1333,6 +1389,7 @@ module pa_tb_cpu
         if (pending >= tb_case.frames) begin
           while (checks_on && blank_checked < tb_case.frames) @(posedge clk);
           probe_analysis();
+          sweep_analysis();
           test_done = 1'b1;
         end
       end
@@ -2026,6 +2083,289 @@ module pa_tb_cpu
   endtask
 
   // ==========================================================================
+  // Directory reads about the frame start
+  // ==========================================================================
+
+  // A DIRECTORY read is started at a clock about the swap cycle of each frame
+  // of a sweep, one clock later each frame. Right after its DONE a second
+  // DIRECTORY read follows, of the same slot at once in the first pass of
+  // the sweep and of the slot with the other column parity in the second,
+  // after its address write. Each entry must be one that its slot can hold.
+  // The swap cycle of each frame is dated afterwards from the rise of
+  // irq_eye for FRAME_START. Later in the frame the ways of one set are read
+  // to find filled slots for the reads of later frames.
+  localparam int DIR_DONE_CLOCKS = 64;
+  localparam int SWEEP_GRAB_CLOCKS = 24;
+  localparam int SWEEP_EDGE_CLOCKS = 2;
+  localparam int DIR_HALF_SLOTS = SLOTS / 2;
+  localparam int DIR_SETS = DIR_HALF_SLOTS / 8;
+
+  localparam int KNOWN_SLOTS = 32;
+  localparam int SURVEY_CLOCKS = 300;
+
+  int sweep_offsets[EYES][int];
+  int sweep_known[EYES][$];
+  int sweep_reads[EYES];
+  int sweep_frames[EYES];
+  int sweep_valid[EYES];
+
+  function automatic string dir_entry_fault(int eye, int slot, bit [63:0] entry);
+    int state = int'(entry[1:0]);
+    int tx = int'(entry[10:2]);
+    int ty = int'(entry[19:11]);
+    if (state == SLOT_INVALID) begin
+      if (entry[60:58] != 3'b000) return "invalid with PIN_VALID, HELD or PREFETCHED set";
+      return "";
+    end
+    if (tx >= source_width(eye) / 8 || ty >= source_height(eye) / 8)
+      return $sformatf("tile (%0d, %0d) outside the source", tx, ty);
+    if (tx % 2 != slot / DIR_HALF_SLOTS)
+      return $sformatf("tile (%0d, %0d) of the other directory half", tx, ty);
+    if ((tx / 2 + ty) % DIR_SETS != (slot % DIR_HALF_SLOTS) / 8)
+      return $sformatf("tile (%0d, %0d) of set %0d", tx, ty, (tx / 2 + ty) % DIR_SETS);
+    return "";
+  endfunction
+
+  // Tile of a recent tile read or of a recent header sector, -1 if none
+  function automatic int recent_tile(int eye, output int tx, output int ty);
+    int tiles_per_row = source_width(eye) / 8;
+    int tile_rows = source_height(eye) / 8;
+    int tiles = pa_tb_mem_pkg::mem_recent_tiles[eye].size();
+    int sectors = pa_tb_mem_pkg::mem_recent_headers[eye].size();
+    longint index;
+    if (tiles > 0 && (sectors == 0 || rng.chance(70))) begin
+      index = (pa_tb_mem_pkg::mem_recent_tiles[eye][rng.range(0, longint'(tiles) - 1)] -
+               reg_address(eye, 'h010, 8)) / 256;
+      tx = int'(index % tiles_per_row);
+      ty = int'(index / tiles_per_row);
+    end else if (sectors > 0) begin
+      index = (pa_tb_mem_pkg::mem_recent_headers[eye][rng.range(0, longint'(sectors) - 1)] -
+               reg_address(eye, 'h018, 5)) / 32;
+      tx = 8 * int'(index % ((tiles_per_row + 7) / 8)) + int'(rng.range(0, 7));
+      ty = 4 * int'(index / ((tiles_per_row + 7) / 8)) + int'(rng.range(0, 3));
+      if (tx >= tiles_per_row) tx = tiles_per_row - 1;
+      if (ty >= tile_rows) ty = tile_rows - 1;
+    end else begin
+      return -1;
+    end
+    return 0;
+  endfunction
+
+  function automatic int set_slot(int tx, int ty, int way);
+    return (tx % 2) * DIR_HALF_SLOTS + 8 * ((tx / 2 + ty) % DIR_SETS) + way;
+  endfunction
+
+  // A slot found filled by an earlier read, a slot that may hold a recent
+  // tile, or any slot
+  function automatic int sweep_slot(int eye);
+    int tx, ty;
+    int known = sweep_known[eye].size();
+    if (known > 0 && rng.chance(60)) return sweep_known[eye][rng.range(0, longint'(known) - 1)];
+    if (recent_tile(eye, tx, ty) < 0 || rng.chance(20)) return int'(rng.range(0, longint'(SLOTS) - 1));
+    return set_slot(tx, ty, int'(rng.range(0, 7)));
+  endfunction
+
+  function automatic void sweep_learn(int eye, int slot, bit [63:0] entry);
+    if (entry[1:0] == SLOT_INVALID) return;
+    foreach (sweep_known[eye][i]) if (sweep_known[eye][i] == slot) return;
+    sweep_known[eye].push_back(slot);
+    if (sweep_known[eye].size() > KNOWN_SLOTS) void'(sweep_known[eye].pop_front());
+  endfunction
+
+  // FRAME_START is set at the end of the swap cycle and irq_eye is
+  // registered from it, so the swap cycle lies 2 clocks before the rise
+  function automatic longint swap_edge(int eye, int frame);
+    longint start_ps = frame_start_ps.exists(frame) ? frame_start_ps[frame] : -1;
+    longint rise = start_ps < 0 ? -1 : irq_rise_in(eye, start_ps, start_ps + 64 * P);
+    return rise < 0 ? -1 : rise - 2 * P;
+  endfunction
+
+  // The swap cycle follows the display frame start by a synchronizer, so it
+  // is the first core edge at least the shortest delay seen so far after
+  // that start. Edges are at core_phase modulo P.
+  function automatic longint sweep_swap(int eye, int frame, longint core_phase);
+    longint start_ps = frame_start_time(frame);
+    longint delay = -1;
+    longint after;
+    for (int f = 0; f < frame; f++) begin
+      longint swap_ps = swap_edge(eye, f);
+      if (swap_ps >= 0 && (delay < 0 || swap_ps - frame_start_ps[f] < delay))
+        delay = swap_ps - frame_start_ps[f];
+    end
+    if (start_ps < 0) return -1;
+    if (delay < 0) return swap_time(eye, frame);
+    after = start_ps + delay - core_phase;
+    return core_phase + ((after + P - 1) / P) * P;
+  endfunction
+
+  // Polls DBG_CTRL back to back until DONE
+  task automatic dir_wait(int eye, string name, output int clocks, output bit ok);
+    bit [31:0] ctrl;
+    longint start_ps = now_ps();
+    do begin
+      reg_read(eye_base(eye) + EYE_DBG_CTRL, ctrl, ok);
+      if (!ok) return;
+    end while ((ctrl[8] || !ctrl[9]) && now_ps() < start_ps + DIR_DONE_CLOCKS * P);
+    clocks = int'((now_ps() - start_ps) / P);
+    if (ctrl[8] || !ctrl[9]) begin
+      tb_error($sformatf("%s not done within %0d clocks, DBG_CTRL %h", name, DIR_DONE_CLOCKS,
+                         ctrl));
+      ok = 1'b0;
+    end else if (int'(ctrl[5:4]) != DBG_DIRECTORY || ctrl[10]) begin
+      tb_error($sformatf("%s completed with DBG_CTRL %h", name, ctrl));
+    end
+  endtask
+
+  task automatic dir_result(int eye, int slot, string name, output bit [63:0] entry,
+                            output bit ok);
+    string fault;
+    bit [31:0] word;
+    reg_read(eye_base(eye) + EYE_DBG_DATA0, word, ok);
+    entry[31:0] = word;
+    if (ok) reg_read(eye_base(eye) + EYE_DBG_DATA0 + 16'h4, word, ok);
+    entry[63:32] = word;
+    if (!ok) return;
+    fault = dir_entry_fault(eye, slot, entry);
+    if (fault != "") tb_error($sformatf("%s of slot %0d returned %h: %s", name, slot, entry, fault));
+    sweep_learn(eye, slot, entry);
+  endtask
+
+  // Every way of the set of a recent tile, read once the frame has filled
+  // slots, so that later sweep reads can pick filled slots
+  task automatic dir_survey(int eye, int frame, output bit ok);
+    int clocks;
+    bit [63:0] entry;
+    int tx, ty;
+    ok = 1'b1;
+    if (recent_tile(eye, tx, ty) < 0) return;
+    bus_acquire(OWNER_SWEEP);
+    for (int way = 0; way < 8 && ok; way++) begin
+      string name = $sformatf("eye %0d frame %0d DIRECTORY survey", eye, frame);
+      reg_write(eye_base(eye) + EYE_DBG_ADDR_LO, 32'(set_slot(tx, ty, way)), ok);
+      if (ok) reg_write(eye_base(eye) + EYE_DBG_CTRL, 32'h1 | (DBG_DIRECTORY << 4), ok);
+      if (ok) dir_wait(eye, name, clocks, ok);
+      if (ok) dir_result(eye, set_slot(tx, ty, way), name, entry, ok);
+    end
+    bus_release(OWNER_SWEEP);
+  endtask
+
+  task automatic dbg_start_service(int eye);
+    bit ok;
+    foreach (tb_case.eye[eye].dbg_sweeps[i]) begin
+      pa_tb_dbg_sweep item = tb_case.eye[eye].dbg_sweeps[i];
+      int span = item.high - item.low + 1;
+      for (int frame = item.first; frame <= item.last; frame++) begin
+        int offset = item.low + (frame - item.first) % span;
+        bit same_slot = ((frame - item.first) / span) % 2 == 0;
+        int slot = sweep_slot(eye);
+        int second = same_slot ? slot : slot ^ DIR_HALF_SLOTS;
+        int clocks[2];
+        bit [63:0] entry;
+        int states[2] = '{0, 0};
+        longint target;
+        longint core_phase;
+        longint access_ps;
+        longint swap_ps;
+        string name = $sformatf("eye %0d frame %0d DIRECTORY read at swap %0d", eye, frame,
+                                offset);
+
+        do begin
+          @(posedge clk);
+          core_phase = now_ps() % P;
+          target = sweep_swap(eye, frame, core_phase) + longint'(offset) * P;
+        end while (!(programmed && disp_running && disp_frame >= frame - 1 && target > 0 &&
+                     now_ps() >= target - SWEEP_GRAB_CLOCKS * P));
+        bus_acquire(OWNER_SWEEP);
+        reg_write(eye_base(eye) + EYE_DBG_ADDR_LO, 32'(slot), ok);
+        if (ok) reg_write(eye_base(eye) + EYE_DBG_ADDR_HI, 32'h0, ok);
+        target = sweep_swap(eye, frame, core_phase) + longint'(offset) * P;
+        if (ok && now_ps() > target - 2 * P) begin
+          tb_error($sformatf("%s could not be placed", name));
+          ok = 1'b0;
+        end
+        if (ok) begin
+          wait_access_at(target);
+          reg_write(eye_base(eye) + EYE_DBG_CTRL, 32'h1 | (DBG_DIRECTORY << 4), ok);
+          access_ps = now_ps();
+        end
+        if (ok) dir_wait(eye, name, clocks[0], ok);
+
+        // Second read right after DONE
+        if (ok && !same_slot) begin
+          dir_result(eye, slot, name, entry, ok);
+          states[0] = int'(entry[1:0]);
+          if (ok && entry[1:0] != SLOT_INVALID) sweep_valid[eye]++;
+          if (ok) reg_write(eye_base(eye) + EYE_DBG_ADDR_LO, 32'(second), ok);
+        end
+        if (ok) reg_write(eye_base(eye) + EYE_DBG_CTRL, 32'h1 | (DBG_DIRECTORY << 4), ok);
+        if (ok) dir_wait(eye, {name, ", then the read after its DONE"}, clocks[1], ok);
+        if (ok)
+          dir_result(eye, second, {name, ", then the read after its DONE"}, entry, ok);
+        states[1] = int'(entry[1:0]);
+        if (ok && entry[1:0] != SLOT_INVALID) sweep_valid[eye]++;
+        bus_release(OWNER_SWEEP);
+        if (!ok) continue;
+        sweep_reads[eye]++;
+
+        // Offset of the access from the swap cycle
+        while (now_ps() < access_ps + 16 * P) @(posedge clk);
+        swap_ps = swap_edge(eye, frame);
+        if (swap_ps < 0) begin
+          tb_note($sformatf("%s: no FRAME_START rise to date the swap", name));
+          continue;
+        end
+        begin
+          longint span_ps = access_ps - swap_ps;
+          int measured = int'(span_ps >= 0 ? span_ps / P : -((P - 1 - span_ps) / P));
+          sweep_frames[eye]++;
+          if (sweep_offsets[eye].exists(measured)) sweep_offsets[eye][measured]++;
+          else sweep_offsets[eye][measured] = 1;
+          $fwrite(checks_fd[eye],
+                  "%0d directory sweep asked %0d measured %0d slots %0d %0d states %0d %0d done %0d %0d clocks\n",
+                  frame, offset, measured, slot, second, states[0], states[1], clocks[0],
+                  clocks[1]);
+        end
+
+        while (now_ps() < access_ps + SURVEY_CLOCKS * P) @(posedge clk);
+        dir_survey(eye, frame, ok);
+      end
+    end
+  endtask
+
+  // The sweep must have reached every clock of its range inside its edges
+  function automatic void sweep_analysis();
+    for (int e = 0; e < EYES; e++) begin
+      int low = 1000;
+      int high = -1000;
+      int frames = 0;
+      string missed = "";
+      if (tb_case.eye[e].dbg_sweeps.size() == 0) continue;
+      foreach (tb_case.eye[e].dbg_sweeps[i]) begin
+        frames += tb_case.eye[e].dbg_sweeps[i].last - tb_case.eye[e].dbg_sweeps[i].first + 1;
+        if (tb_case.eye[e].dbg_sweeps[i].low + SWEEP_EDGE_CLOCKS < low)
+          low = tb_case.eye[e].dbg_sweeps[i].low + SWEEP_EDGE_CLOCKS;
+        if (tb_case.eye[e].dbg_sweeps[i].high - SWEEP_EDGE_CLOCKS > high)
+          high = tb_case.eye[e].dbg_sweeps[i].high - SWEEP_EDGE_CLOCKS;
+      end
+      for (int k = low; k <= high; k++) begin
+        if (!sweep_offsets[e].exists(k)) missed = {missed, $sformatf(" %0d", k)};
+      end
+      tb_note($sformatf(
+              "eye %0d directory sweep: %0d frames dated, %0d entries not invalid, %0d filled slots found",
+              e,
+              sweep_frames[e],
+              sweep_valid[e],
+              sweep_known[e].size()
+              ));
+      if (sweep_reads[e] != frames)
+        tb_error($sformatf("eye %0d directory sweep completed %0d of %0d frames", e,
+                           sweep_reads[e], frames));
+      if (missed != "")
+        tb_error($sformatf("eye %0d directory sweep never reached the swap offsets%s", e, missed));
+    end
+  endfunction
+
+  // ==========================================================================
   // Counter comparison at the end of each frame
   // ==========================================================================
 
@@ -2498,6 +2838,9 @@ module pa_tb_cpu
       shadow_writer(1);
       frame_service();
       restart_service();
+      restart_at_service();
+      dbg_start_service(0);
+      dbg_start_service(1);
     join_none
     checks_on = name_starts(case_name(), "counters_") || name_starts(case_name(), "err_") ||
         name_starts(case_name(), "soak_") || name_starts(case_name(), "resetl_") ||

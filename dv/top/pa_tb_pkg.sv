@@ -16,6 +16,8 @@ package pa_tb_pkg;
   localparam int COUNTERS = 25;
   localparam int ALL_COUNTERS = 32;
   localparam int ERROR_LIMIT = 40;
+  // Shortest legal time from one frame start to the next, in display clocks
+  localparam int MIN_FRAME_CLOCKS = 300;
 
   // AXI IDs
   localparam int AXI_IDS = 64;
@@ -281,6 +283,25 @@ package pa_tb_pkg;
     int lead;
   endclass
 
+  // DISP_EN cleared and set again at display clocks from the start of each
+  // frame of a run
+  class pa_tb_round;
+    int first;
+    int last;
+    int clear_low;
+    int clear_high;
+    int set_low;
+    int set_high;
+  endclass
+
+  // DIRECTORY debug reads started at core clocks about the swap cycle
+  class pa_tb_dbg_sweep;
+    int first;
+    int last;
+    int low;
+    int high;
+  endclass
+
   class pa_tb_eye_cfg;
     bit en;
     int reg_offset[$];
@@ -291,12 +312,14 @@ package pa_tb_pkg;
     bit reorder = 1'b1;
     bit interleave = 1'b1;
     int exokay_pct = 0;
+    int ar_ready_pct = 70;
     int address_high = 0;
     pa_tb_irq_event irq_enables[$];
     pa_tb_probe probes[$];
     pa_tb_err errs[$];
     pa_tb_event stalls[$];
     pa_tb_event toggles[$];
+    pa_tb_dbg_sweep dbg_sweeps[$];
     string expect_kind[int];
     int shadow_frame[$];
     int shadow_reg[$];
@@ -326,6 +349,7 @@ package pa_tb_pkg;
     pa_tb_eye_cfg eye[EYES];
     pa_tb_event resets[$];
     pa_tb_event restarts[$];
+    pa_tb_round rounds[$];
     int parse_errors;
 
     function new();
@@ -455,6 +479,7 @@ package pa_tb_pkg;
           end else if (sub == "high" && a >= 0 && a < 256) eye[eye_index].address_high = a;
           else if (sub == "reorder") eye[eye_index].reorder = a != 0;
           else if (sub == "exokay" && a >= 0 && a <= 100) eye[eye_index].exokay_pct = a;
+          else if (sub == "ready" && a > 0 && a <= 100) eye[eye_index].ar_ready_pct = a;
           else if (sub == "interleave") eye[eye_index].interleave = a != 0;
           else bad_line(path, number, text);
         end
@@ -538,6 +563,38 @@ package pa_tb_pkg;
             item.line   = b;
             item.length = longint'(c);
             restarts.push_back(item);
+          end
+        end
+        "restart_at": begin
+          // The set time keeps to the shortest legal frame
+          if ($sscanf(
+                  line, "%s %d %d %d %d %d %d", key, a, b, c, d, values[0], values[1]
+              ) != 7 || a < 0 || b < a || c < 1 || d < c || values[0] <= d ||
+                  values[0] < MIN_FRAME_CLOCKS || values[1] < values[0]) begin
+            bad_line(path, number, text);
+          end else begin
+            pa_tb_round item = new();
+            item.first = a;
+            item.last = b;
+            item.clear_low = c;
+            item.clear_high = d;
+            item.set_low = values[0];
+            item.set_high = values[1];
+            rounds.push_back(item);
+          end
+        end
+        "dbg_start": begin
+          if ($sscanf(
+                  line, "%s %d %d %d %d %d", key, eye_index, a, b, c, d
+              ) != 6 || eye_index < 0 || eye_index >= EYES || a < 1 || b < a || d < c) begin
+            bad_line(path, number, text);
+          end else begin
+            pa_tb_dbg_sweep item = new();
+            item.first = a;
+            item.last  = b;
+            item.low   = c;
+            item.high  = d;
+            eye[eye_index].dbg_sweeps.push_back(item);
           end
         end
         "expect": begin
