@@ -522,6 +522,15 @@ top-restart_disp_en      DISP_EN cleared in frame 1 at line 100 and set streams 
                          later
 top-eye_toggle           eye 0 disabled 4 lines before the first active underflow in the cut frame, next frame exact
                          line and eye 1 at line 100, each enabled again
+top-flush_grant          300 frames cut 130 to 290 display clocks after no bound assertion (every beat has an open
+                         their start and restarted 302 to 360 clocks    read of its frame), the frame after each run
+                         after it, constant tiles at 8 clocks of        of 60 exact
+                         latency, eye 1 on a random arready
+top-dbg_dir_flush        DIRECTORY reads started 6 clocks before to 8   one answer per read (bound assertion), each
+                         after the swap cycle of 30 frames per eye,     done within 64 clocks with an entry its slot
+                         each followed right after DONE by a read of    can hold, every offset dated, underflow
+                         the same slot or of the other half, every
+                         frame underflowing
 top-irq_enable           IRQ_ENABLE of 0x40, 0x80, 0x00 and 0x17 while  irq_eye follows status and enable at each
                          tile and header errors arrive, partial W1C     poll and stays low in every clock with every
                          clears                                         enable clear, a W1C clears only its bits,
