@@ -334,4 +334,19 @@ K-28  Gate-level flop model and reach              The window case of make gates
                                                    last run. The reset test's domains sequence
                                                    (each domain reset alone) has not run on
                                                    the netlist
+K-29  Frame-start cases caught by assertions     top-flush_grant meets a read granted in
+      only                                         the clock of a flush in about one restart
+                                                   in a hundred at the nominal clocks, so it
+                                                   runs 300 restarts, and the mend it checks
+                                                   is seen only through the bound fill-ring
+                                                   and header-cache assertions. The second
+                                                   answer of a DIRECTORY read that met a
+                                                   flush is dropped before the ports, so
+                                                   top-dbg_dir_flush relies on the directory
+                                                   checker's one-answer assertion. The
+                                                   testbench's PREFETCH.LEAD 0 check counts
+                                                   tile reads of a cut frame granted after
+                                                   the next frame start against the new
+                                                   frame, so no case combines LEAD 0 with
+                                                   restarts
 ===== ============================================ ===========================================

@@ -131,6 +131,7 @@ The results are listed in the following table.
 | Four-frame soak with random errors on every client and a stall | no hang, every frame exact or recovered, error counters equal the memory model | as specified | top-soak_errors |
 | Every counter and every debug target read at frame end | equal to the testbench's own counts where observable | exact | top-counters_frame_end |
 | DISP_EN cleared in a frame and set again, STATUS around each cut, an eye disabled after its last quad and enabled two frames later | streams idle within 8 clocks, restart at line 0, next frame exact, STATUS follows DISP_EN, the disabled eye streams idle frames | as specified | top-restart_disp_en |
+| Reads granted in the clock of a flush (300 DISP_EN restarts that cut frames before their first active clock, arready 100 % and 50 %), DIRECTORY debug reads started across the swap cycle, a header prefetch waiting at the end of a frame, and flushes in the first clock without busy in the read engine's bench | no bound assertion fires, every frame after a run of restarts exact, one answer per debug read, the header request held until taken and the next frames exact | as specified | top-flush_grant, top-dbg_dir_flush, top-hdr_prefetch_end, unit-axi_fill |
 | Source of 1000 x 600 pixels (partial header sectors and block rows) reaching every edge in clamp and border mode, DITHER 3 | every frame exact | exact | top-source_partial |
 | Every base address above 4 GB (memory answering only at its own bits 39:32) | every frame exact, counters and debug reads as specified | exact | top-address_high |
 | IRQ_ENABLE of 0x40, 0x80, 0x00 and 0x17 while tile and header errors arrive, partial W1C clears, a W1C in the latch cycle | the interrupt follows IRQ_STATUS and IRQ_ENABLE, stays low in every clock while the enable is clear, a W1C clears only its bits and leaves SLICE_LATCH set in the latch cycle | as specified | top-irq_enable, top-irq_w1c_latch |
