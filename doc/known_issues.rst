@@ -329,9 +329,7 @@ K-28  Gate-level flop model and reach              The window case of make gates
                                                    correctly. The window case covers one
                                                    frame, in which the debug checks reach only
                                                    the memory reads and the first store slot
-                                                   of eye 0, and its comparison of every AXI
-                                                   read with the RTL run was not made in the
-                                                   last run. The reset test's domains sequence
+                                                   of eye 0. The reset test's domains sequence
                                                    (each domain reset alone) has not run on
                                                    the netlist
 K-29  Frame-start cases caught by assertions     top-flush_grant meets a read granted in
