@@ -453,6 +453,19 @@ lead never reaches that figure. The lead is measured from the tile reads at
 the port to the panel position, which stands in for the distance between the
 prefetch walk and the demand position.
 
+The layer reads of every frame that has layers are checked in the read log
+of the port. The reads of each layer must be the bursts of the Paita-LSR
+Interface Specification, section 10.1.2, over its visible rows, each read
+once, row by row from the top and left to right within a row. Whether a
+layer can request depends in general on its FIFO, but a layer whose visible
+part needs at most 192 quads, 16 reads and 16 pieces can request from the
+flush to its last read. While such an always-ready layer has reads left, no
+other layer may be granted a read for a later line, or for the same line if
+it is the higher layer. The figure of 192 quads is the layer FIFO of the
+reduced build, so the rule holds in both builds. A frame whose expectation
+carries the layer_order option fails if it holds no always-ready layer beside
+another layer.
+
 Cases that need no full frame run 256 lines of the 768 x 768 window and say
 so in their files. The cases of the image path, the fetch and the poses are
 listed in the following table.
@@ -563,6 +576,10 @@ top-layer_wide           one layer as wide as the budget (64 quads) on  exact, e
 top-layer_cross          full-size line over 64 lines, rows of 257 and  exact_or_underflow
                          258 quads across 4 KB and piece boundaries,
                          above the budget
+top-layer_order          full-size line over 64 lines, a layer of 200   exact, layer reads in the granted order
+                         quads beside small layers that start on lines  (layer_order)
+                         0 and 20 (eye 0) and 10 and 12 (eye 1), two
+                         frames
 top-layer_piece_error    failed last read of a piece (whole, last beat, exact with the whole piece transparent
                          first beat), both layers of one line, first
                          and last lines

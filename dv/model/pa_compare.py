@@ -20,6 +20,11 @@ TILE_READ_IDS         = 48
 LAYER_ID_BASE         = 57
 UNUSED_IDS            = (61, 62)
 DEFAULT_PREFETCH      = 4
+LAYER_READS_IN_FLIGHT = 16
+LAYER_PIECES_HELD     = 16
+# The reduced build has the smaller layer FIFO, and the comparison is not told
+# which build ran, so a layer counts as always ready only if it fits both.
+LAYER_FIFO_QUADS      = 192
 
 
 class CompareError(Exception):
@@ -39,6 +44,7 @@ class Case:
         self.poses = {0: [], 1: []}
         self.errors = {0: [], 1: []}
         self.expects = []
+        self.order_expects = set()
         self.resets = []
         self.shadow = {0: {}, 1: {}}
         self.swap_lead = {0: {}, 1: {}}
@@ -81,6 +87,10 @@ class Case:
             self.resets.append((words[1], int(words[2]), int(words[3])))
         elif key == 'expect':
             self.expects.append((int(words[1]), int(words[2]), words[3]))
+            for option in words[4:]:
+                if option != 'layer_order':
+                    raise ValueError('unknown expect option %r' % option)
+                self.order_expects.add((int(words[1]), int(words[2])))
         elif key == 'shadow':
             eye, frame = int(words[1]), int(words[2])
             self.shadow[eye].setdefault(frame, {})[words[3]] = int(words[4], 16)
@@ -392,18 +402,48 @@ def prefetch_lead(reads, frame, first_use, settings, output_width, target):
             int((use[start:] - panel[start:]).min()))
 
 
-def expected_layer_reads(layer, output_width, lines):
-    """Reads of one frame of a layer as a count per (address, beats)."""
+def layer_read_order(layer, output_width, lines):
+    """Reads of one frame of a layer in issue order, as (line, address, beats)."""
     quads, rows = pa_ref.visible_layer(layer, output_width, lines)
-    expected = {}
+    order = []
     if quads == 0:
-        return expected
+        return order
     for row in range(rows):
         address = layer['base'] + row * layer['stride']
         for quad, beats in pa_ref.layer_bursts(address, quads):
-            key = (address + pa_ref.WORD_BYTES * quad, beats)
-            expected[key] = expected.get(key, 0) + 1
+            order.append((layer['line'] + row, address + pa_ref.WORD_BYTES * quad, beats))
+    return order
+
+
+def expected_layer_reads(layer, output_width, lines):
+    """Reads of one frame of a layer as a count per (address, beats)."""
+    expected = {}
+    for _, address, beats in layer_read_order(layer, output_width, lines):
+        expected[(address, beats)] = expected.get((address, beats), 0) + 1
     return expected
+
+
+def always_ready(layer, output_width, lines):
+    """True if section 10.1.2 lets the layer request at every point of a frame.
+
+    A layer can request when its FIFO has room for the read beside the quads
+    it holds and the beats of its reads in flight, it has fewer than 16 reads
+    in flight, and fewer than 16 of its pieces are requested in full and not
+    yet passed on. The held quads, the beats in flight and the next read are
+    disjoint parts of the frame, so together they never exceed the visible
+    quads of the layer. Reads in flight and pieces requested in full are both
+    counted among the reads already issued, and while a read is left those
+    stop one read, or one piece, short of the layer's total. A layer of at
+    most one FIFO of quads, 16 reads and 16 pieces thus meets every condition
+    from the flush to its last read.
+    """
+    quads, rows = pa_ref.visible_layer(layer, output_width, lines)
+    if quads == 0 or rows == 0:
+        return False
+    pieces = rows * -(-quads // pa_ref.LAYER_PIECE_QUADS)
+    reads = len(layer_read_order(layer, output_width, lines))
+    return (quads * rows <= LAYER_FIFO_QUADS and reads <= LAYER_READS_IN_FLIGHT and
+            pieces <= LAYER_PIECES_HELD)
 
 
 def layer_read_check(reads, frame, settings, output_width, lines, complete=True):
@@ -454,6 +494,70 @@ def layer_read_check(reads, frame, settings, output_width, lines, complete=True)
     return True, '%d layer reads, every visible quad once, bursts as section 10.1.2' % total
 
 
+def layer_order_check(reads, frame, settings, output_width, lines, required=False):
+    """Issue order of the layer reads of a frame, or None without layers.
+
+    Each layer must issue its reads row by row, top to bottom, and left to
+    right within a row. A read of layer l for line L fails if an always-ready
+    layer m still had a read left for a line below L, or for L itself with m
+    below l, because section 10.1.2 grants the lowest line first and the
+    lower layer on a tie. Other layers may be held by their FIFO and are not
+    compared. Only the reads present are checked, so an aborted frame needs no
+    special case, and layer_read_check finds the missing ones. With required
+    set, a frame without an always-ready layer beside another layer fails.
+    """
+    rows = reads[reads[:, 0] == frame]
+    layer_rows = rows[(rows[:, 3] > LAYER_ID_BASE) & (rows[:, 3] <= LAYER_ID_BASE +
+                                                      pa_ref.LAYER_COUNT)]
+    order = {}
+    ready = []
+    for layer in settings.layers:
+        sequence = layer_read_order(layer, output_width, lines)
+        if sequence:
+            order[layer['index']] = sequence
+            if always_ready(layer, output_width, lines):
+                ready.append(layer['index'])
+    if required and not (ready and len(order) > 1):
+        return False, ('%d visible layers, always-ready layers %s, so the order between '
+                       'layers cannot be checked' % (
+                           len(order), ', '.join(str(index) for index in ready) or 'none'))
+    if not order and not len(layer_rows):
+        return None
+
+    # Replay the log against each layer's own sequence
+    position = dict.fromkeys(order, 0)
+    compared = 0
+    for count, row in enumerate(layer_rows):
+        index = int(row[3]) - LAYER_ID_BASE
+        sequence = order.get(index, [])
+        step = position.get(index, 0)
+        address, beats = int(row[4]), int(row[5])
+        where = 'panel line %d column %d' % (row[1], row[2])
+        if step >= len(sequence):
+            return False, ('layer read %d: layer %d %x x %d beats at %s is beyond its %d '
+                           'reads' % (count, index, address, beats, where, len(sequence)))
+        line, expected_address, expected_beats = sequence[step]
+        if (address, beats) != (expected_address, expected_beats):
+            return False, ('layer read %d: layer %d read %d is %x x %d beats at %s, expected '
+                           '%x x %d beats of line %d' % (
+                               count, index, step, address, beats, where, expected_address,
+                               expected_beats, line))
+        waiting = [other for other in ready
+                   if other != index and position[other] < len(order[other])]
+        for other in waiting:
+            other_line = order[other][position[other]][0]
+            if other_line < line or (other_line == line and other < index):
+                return False, ('layer read %d: layer %d line %d at %x issued at %s while '
+                               'always-ready layer %d waited with line %d' % (
+                                   count, index, line, address, where, other, other_line))
+        compared += bool(waiting)
+        position[index] = step + 1
+    ready_text = ', '.join(str(index) for index in ready) or 'none'
+    return True, ('%d layer reads of %d layers in row order, always-ready layers %s, %d reads '
+                  'checked against a waiting always-ready layer' % (
+                      len(layer_rows), len(order), ready_text, compared))
+
+
 # ------------------------------------------------------------------------------
 # Main
 # ------------------------------------------------------------------------------
@@ -470,6 +574,7 @@ class Comparer:
         self.passed = 0
         self.failed = 0
         self.figures = {}
+        self.order_checked = set()
 
     def memory(self, eye):
         if eye not in self.memories:
@@ -573,12 +678,7 @@ class Comparer:
         if check != 'underflow' and not underflowed and self.with_traffic:
             self.traffic(eye, frame, registers, poses, footprint, tables)
         elif self.with_traffic:
-            checked = layer_read_check(tables['reads'], frame, pa_ref.EyeSettings(registers),
-                                       case.output_width, case.lines, complete=False)
-            if checked is not None:
-                self.report(eye, frame, 'layer_reads', checked[0], checked[1])
-                if not checked[0]:
-                    self.figures[eye].append('layer reads FAIL')
+            self.layer_checks(eye, frame, pa_ref.EyeSettings(registers), tables, complete=False)
 
     def run_stream(self, eye, frame, tables):
         # Whole frame without underflow, pixels left uncompared
@@ -670,13 +770,7 @@ class Comparer:
             self.figures.setdefault(eye, []).append(
                 'uncovered %.4f retries %d lost %d' % (uncovered, retries, lost))
 
-        # Layer reads, from the read log
-        checked = layer_read_check(tables['reads'], frame, settings, case.output_width,
-                                   case.lines)
-        if checked is not None:
-            self.report(eye, frame, 'layer_reads', checked[0], checked[1])
-            if not checked[0]:
-                self.figures.setdefault(eye, []).append('layer reads FAIL')
+        self.layer_checks(eye, frame, settings, tables)
 
         # Lead, from the tile read addresses against the panel position
         prefetch = registers.get('PREFETCH', DEFAULT_PREFETCH) & 0xF
@@ -705,6 +799,23 @@ class Comparer:
             detail += ' (limit %d)' % case.lead_min
         self.report(eye, frame, 'lead', passed, detail)
 
+    def layer_checks(self, eye, frame, settings, tables, complete=True):
+        case = self.case
+        checked = layer_read_check(tables['reads'], frame, settings, case.output_width,
+                                   case.lines, complete)
+        if checked is not None:
+            self.report(eye, frame, 'layer_reads', checked[0], checked[1])
+            if not checked[0]:
+                self.figures.setdefault(eye, []).append('layer reads FAIL')
+
+        ordered = layer_order_check(tables['reads'], frame, settings, case.output_width,
+                                    case.lines, (eye, frame) in case.order_expects)
+        if ordered is not None:
+            self.report(eye, frame, 'layer_order', ordered[0], ordered[1])
+            self.order_checked.add((eye, frame))
+            if not ordered[0]:
+                self.figures.setdefault(eye, []).append('layer order FAIL')
+
     def underflow_figures(self, eye, counters):
         frames = sorted({frame for frame, name in counters if name == 'UNDERFLOWS'})
         counts = [counters[(frame, 'UNDERFLOWS')] for frame in frames]
@@ -726,6 +837,9 @@ class Comparer:
                 self.figures[eye].insert(0, self.underflow_figures(eye, tables['counters']))
         if not self.case.expects:
             self.report(0, 0, 'expect', False, 'the case lists no expected frames')
+        for eye, frame in sorted(self.case.order_expects - self.order_checked):
+            self.report(eye, frame, 'layer_order', False,
+                        'expected by the case, but the frame has no read check')
         print('figures: %s' % '; '.join('eye %d %s' % (eye, ', '.join(items))
                                         for eye, items in sorted(self.figures.items())))
         print('compare: %d passed, %d failed' % (self.passed, self.failed))

@@ -749,6 +749,118 @@ def layer_bursts_and_reads():
     return '%d reads' % len(log)
 
 
+def arbitrate(order, held, release):
+    """Log rows of the layer reads as section 10.1.2 would grant them.
+
+    Layer held stops after its first release reads until every other layer
+    is done, as a layer whose FIFO has filled.
+    """
+    position = dict.fromkeys(order, 0)
+    log = []
+    while any(position[index] < len(order[index]) for index in order):
+        others_left = any(position[index] < len(order[index]) for index in order if index != held)
+        candidates = [(order[index][position[index]][0], index) for index in order
+                      if position[index] < len(order[index]) and
+                      not (index == held and position[index] >= release and others_left)]
+        line, index = min(candidates)
+        _, address, beats = order[index][position[index]]
+        log.append([2, line - 10, 3 * len(log), pa_compare.LAYER_ID_BASE + index, address, beats])
+        position[index] += 1
+    return np.array(log, dtype=np.int64)
+
+
+@test
+def layer_read_order_rule():
+    width, lines = 3072, 16
+    registers = {}
+    for index, (base, stride, quad_x, line, quads, rows) in {
+            1: (0x100000, 24608, 0, 0, 16, 3),
+            2: (0x200000, 24608, 100, 0, 200, 6),
+            3: (0x300000, 4096 - 64, 500, 1, 2, 4)}.items():
+        prefix = 'LAYER%d_' % index
+        registers.update({prefix + 'CTRL': 1, prefix + 'BASE_LO': base, prefix + 'STRIDE': stride,
+                          prefix + 'POS': quad_x | (line << 16),
+                          prefix + 'SIZE': quads | (rows << 16)})
+    settings = pa_ref.EyeSettings(registers)
+    layers = {layer['index']: layer for layer in settings.layers}
+    order = {index: pa_compare.layer_read_order(layer, width, lines)
+             for index, layer in layers.items()}
+    ready = [index for index, layer in layers.items()
+             if pa_compare.always_ready(layer, width, lines)]
+    check(ready == [1, 3], 'always-ready layers %s, expected [1, 3]' % ready)
+
+    # Ready limits: one FIFO of quads, 16 reads
+    limits = {'quad_x': 0, 'line': 0, 'base': 0, 'stride': 4096}
+    for quads, rows, expected in ((16, 12, True), (16, 13, False), (2, 16, True),
+                                  (2, 17, False), (1, 16, True)):
+        layer = dict(limits, quads=quads, lines=rows)
+        check(pa_compare.always_ready(layer, width, lines + 4) == expected,
+              '%d quads x %d rows: always ready must be %s' % (quads, rows, expected))
+
+    def run(log, required=False):
+        return pa_compare.layer_order_check(log, 2, settings, width, lines, required)
+
+    # Layer 2 fills its FIFO after line 2
+    release = sum(1 for line, _, _ in order[2] if line <= 2)
+    good = arbitrate(order, 2, release)
+    passed, detail = run(good, required=True)
+    check(passed and 'always-ready layers 1, 3' in detail, 'granted order must pass: %s' % detail)
+    passed, detail = run(good[:len(good) // 2])
+    check(passed, 'aborted frame with the first reads must pass: %s' % detail)
+    passed, detail = pa_compare.layer_read_check(good, 2, settings, width, lines)
+    check(passed, 'granted order must hold every burst: %s' % detail)
+    check(run(good[:0], required=False) is not None, 'enabled layers must be checked')
+    check(pa_compare.layer_order_check(good[:0], 2, pa_ref.EyeSettings({}), width, lines) is None,
+          'a frame without layers and reads has no order check')
+
+    def rows_of(log, index, line=None):
+        return [k for k, row in enumerate(log) if row[3] == pa_compare.LAYER_ID_BASE + index and
+                (line is None or row[1] + 10 == line)]
+
+    def move(log, source, target):
+        rows = list(log)
+        row = rows.pop(source)
+        rows.insert(target if target < source else target - 1, row)
+        return np.array(rows, dtype=np.int64)
+
+    # Layer 3 line 1 ahead of layer 1 line 0
+    jump = move(good, rows_of(good, 3)[0], 0)
+    # Layer 2 line 3 ahead of layer 3 line 2
+    late = move(good, rows_of(good, 2, 3)[0], rows_of(good, 2, 2)[-1] + 1)
+    # Layer 3 line 1 ahead of layer 1 line 1
+    tie = move(good, rows_of(good, 3, 1)[0], rows_of(good, 1, 1)[0])
+    # Second burst of layer 2 row 0 ahead of its first
+    first, second = rows_of(good, 2)[:2]
+    swapped = good.copy()
+    swapped[[first, second]] = good[[second, first]]
+    caught = 0
+    for name, log, text in (('later line ahead of a ready layer', jump, 'always-ready layer 1'),
+                            ('held layer ahead of a ready layer', late, 'always-ready layer 3'),
+                            ('higher layer first on a tie', tie, 'waited with line 1'),
+                            ('own reads out of order', swapped, 'expected')):
+        passed, detail = run(log)
+        check(not passed and text in detail, '%s not caught: %s' % (name, detail))
+        check(pa_compare.layer_read_check(log, 2, settings, width, lines)[0],
+              '%s must keep every burst' % name)
+        caught += 1
+
+    # A layer below the active area is neither read nor waited for
+    hidden = pa_ref.EyeSettings(dict(registers, LAYER3_POS=500 | (lines << 16)))
+    check(not pa_compare.always_ready(hidden.layers[2], width, lines),
+          'a layer with no visible row cannot be always ready')
+    passed, detail = pa_compare.layer_order_check(good[good[:, 3] != 60], 2, hidden, width, lines,
+                                                  required=True)
+    check(passed and 'always-ready layers 1,' in detail,
+          'reads of layers 1 and 2 must pass beside a hidden layer: %s' % detail)
+
+    # A frame with no always-ready layer cannot show the order between layers
+    wide = pa_ref.EyeSettings(dict(registers, LAYER1_CTRL=0, LAYER3_CTRL=0))
+    passed, detail = pa_compare.layer_order_check(good[good[:, 3] == 59], 2, wide, width,
+                                                  lines, required=True)
+    check(not passed, 'required order without a ready layer must fail: %s' % detail)
+    return '%d reads, %d faults caught' % (len(good), caught + 1)
+
+
 @test
 def layer_disable_and_order():
     size = 16
