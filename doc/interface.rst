@@ -849,11 +849,12 @@ Rows that overlap in memory          Every row is read from its own address,
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Each eye reads the visible rows of its enabled layers with the layer IDs of
-section 11. A row is read from its first visible quad as bursts of at most 16
-beats, and a burst ends early at the end of the row, at a 4 KB boundary and at
-the end of a 256-quad piece (section 10.1.3). Every visible quad is read
-exactly once per frame. Reading starts at the flush, in the vertical blanking,
-so the first rows are resident before the first active line.
+section 11. A layer reads its rows in line order, and a row is read from its
+first visible quad as bursts of at most 16 beats in address order. A burst
+ends early at the end of the row, at a 4 KB boundary and at the end of a
+256-quad piece (section 10.1.3). Every visible quad is read exactly once per
+frame. Reading starts at the flush, in the vertical blanking, so the first
+rows are resident before the first active line.
 
 Each layer has its own FIFO. A read is requested once the layer's FIFO has
 room for all of its beats beside the quads it holds and the beats of the
@@ -861,7 +862,8 @@ layer's reads already in flight, the layer has fewer reads in flight than the
 limit below, and fewer than 16 of its pieces have been requested in full and
 not yet passed on in full to the compositor. When several layers can request,
 the one whose next read belongs to the lowest line goes first, and the lower
-layer on a tie. A piece is passed to the compositor only after its last read
+layer on a tie. The layer reads of an eye reach the AR channel in the order
+of that choice. A piece is passed to the compositor only after its last read
 has returned, so a FIFO holds one whole piece of 256 quads and the first 128
 quads of the next.
 
