@@ -711,9 +711,11 @@ unit-axi_fill_seed2      unit-axi_fill at seed 2, in make regress       as unit-
 unit-axi_fill_seed3      unit-axi_fill at seed 3, in make regress       as unit-axi_fill
 unit-layer_fetch         rows of every width class, 4 KB and piece      every quad against the memory and raster
                          crossings, errors on the last read of a piece, model, no compositor wait at the budget, at
-                         random frames, aborts with up to 16 reads on   most 16 reads in flight per layer
-                         one ID, a reset in mid-frame, frames at the
-                         budget at 150 ns to 1 us
+                         random frames, three layers on the same and    most 16 reads in flight per layer, each
+                         neighbouring lines behind a starved read port  layer's reads in row and burst order, the
+                         or a stalled compositor, aborts with up to 16  layer choice as described below
+                         reads on one ID, a reset in mid-frame, frames
+                         at the budget at 150 ns to 1 us
 unit-mesh_fetch          mesh frames with reader stalls, aborts         every vertex against a behavioural memory,
                          mid-fetch, early end, mesh off, random row     zero offsets after an error or reset
                          errors, a reset in mid-fetch
@@ -743,6 +745,15 @@ unit-ram                 RAM wrappers in their behavioural form         reads ag
 unit-ram_map             RAM wrappers built with SYNTHESIS onto the     as unit-ram
                          macro models
 ======================== ============================================== ============================================
+
+unit-layer_fetch checks the choice between layers of the interface
+specification (section 10.1.2) from its own ports. A read fails the check
+when another layer could have requested for an earlier line, or for the same
+line with a lower number, at the accept of the previous read, with the FIFO
+room and pieces counted from the quads that the compositor model has taken.
+The unit frees room before the compositor takes a quad, so the check can miss
+a wrong choice but does not flag a correct one. The test fails if no read
+was chosen while another layer could request.
 
 4.4 Model builds and other checks
 ---------------------------------

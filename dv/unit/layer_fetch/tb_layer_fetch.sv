@@ -397,6 +397,193 @@ module tb_layer_fetch;
   end
 
   // ==========================================================================
+  // Read order and layer choice
+  // ==========================================================================
+`ifdef PA_REDUCED
+  localparam int FifoQuads = 192;
+`else
+  localparam int FifoQuads = 384;
+`endif
+  localparam int PieceWindow = 16;
+
+  typedef struct {
+    logic [AXI_ADDR_W-1:0] addr;
+    int                    beats;
+    int                    line;
+    bit                    piece_end;
+  } planned_read_t;
+
+  planned_read_t plan              [NUM_LAYERS] [$];
+  int            plan_width        [NUM_LAYERS];
+  int            next_read         [NUM_LAYERS];
+  int            quads_requested   [NUM_LAYERS];
+  int            quads_taken       [NUM_LAYERS];
+  int            reads_open        [NUM_LAYERS];
+  int            pieces_requested  [NUM_LAYERS];
+  int            pieces_passed     [NUM_LAYERS];
+  int            take_col          [NUM_LAYERS];
+  bit            able              [NUM_LAYERS];
+  bit            choice_armed;
+  longint        choices_checked;
+  longint        choices_contested;
+  longint        choices_tied;
+
+  // Rows top to bottom, bursts left to right
+  function automatic void plan_reads();
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      int col_end = int'(cfg.layer[l].qx0) + int'(cfg.layer[l].qw);
+      int line_end = int'(cfg.layer[l].y0) + int'(cfg.layer[l].h);
+      int width;
+      int rows;
+      if (col_end > int'(disp.hact)) col_end = int'(disp.hact);
+      if (line_end > int'(disp.vact)) line_end = int'(disp.vact);
+      width = col_end - int'(cfg.layer[l].qx0);
+      rows  = line_end - int'(cfg.layer[l].y0);
+      if (!cfg.layer[l].en || width <= 0 || rows <= 0) begin
+        width = 0;
+        rows  = 0;
+      end
+      plan[l].delete();
+      plan_width[l] = width;
+      for (int row = 0; row < rows; row++) begin
+        int col = 0;
+        while (col < width) begin
+          planned_read_t read;
+          int piece_left = UnitQuads - col % UnitQuads;
+          int page_left;
+          if (piece_left > width - col) piece_left = width - col;
+          read.addr  = quad_address(l, row, col);
+          page_left  = (PageBytes - int'(read.addr % PageBytes)) / 32;
+          read.beats = (piece_left < ReadsMax) ? piece_left : ReadsMax;
+          if (page_left < read.beats) read.beats = page_left;
+          read.line = int'(cfg.layer[l].y0) + row;
+          read.piece_end = read.beats == piece_left;
+          plan[l].push_back(read);
+          col += read.beats;
+        end
+      end
+    end
+  endfunction
+
+  function automatic bit can_request(int l);
+    if (next_read[l] >= plan[l].size()) return 1'b0;
+    return quads_requested[l] - quads_taken[l] + plan[l][next_read[l]].beats <= FifoQuads
+        && reads_open[l] < ReadsMax && pieces_requested[l] - pieces_passed[l] < PieceWindow;
+  endfunction
+
+  function automatic void clear_layers();
+    for (int l = 0; l < NUM_LAYERS; l++) begin
+      next_read[l]        = 0;
+      quads_requested[l]  = 0;
+      quads_taken[l]      = 0;
+      reads_open[l]       = 0;
+      pieces_requested[l] = 0;
+      pieces_passed[l]    = 0;
+      take_col[l]         = 0;
+    end
+  endfunction
+
+  // Only an issue makes a layer less able to request, so a layer able at the
+  // accept of one read is still able when the unit picks the next. The unit
+  // registers its choice, so the snapshot counts every read accepted up to
+  // this clock but the last beats and taken quads of earlier clocks only.
+  // Quads taken stand in for quads passed on. The unit frees room and pieces
+  // when a quad enters its read stage of 3 quads, so the snapshot can miss
+  // an able layer but never claims one that is not.
+  function automatic void take_snapshot();
+    for (int l = 0; l < NUM_LAYERS; l++) able[l] = can_request(l);
+  endfunction
+
+  function automatic void check_read();
+    int            l = int'(rd_if.req_tag);
+    int            beats = int'(rd_if.req_len) + 1;
+    planned_read_t expected;
+    bit            contested;
+    bit            tied;
+    if (l >= NUM_LAYERS) return;
+    if (frame_if.abort || !choice_armed) begin
+      fail($sformatf("layer %0d read at %h outside a running frame", l + 1, rd_if.req_addr));
+      return;
+    end
+    if (next_read[l] >= plan[l].size()) begin
+      fail($sformatf("layer %0d read at %h after its last planned read", l + 1, rd_if.req_addr));
+      return;
+    end
+    expected = plan[l][next_read[l]];
+    if (rd_if.req_addr != expected.addr || beats != expected.beats) begin
+      fail($sformatf(
+           "layer %0d read %0d at %h of %0d beats, expected %h of %0d beats",
+           l + 1,
+           next_read[l],
+           rd_if.req_addr,
+           beats,
+           expected.addr,
+           expected.beats
+           ));
+    end
+
+    // Earlier waiting layers
+    contested = 1'b0;
+    tied = 1'b0;
+    for (int m = 0; m < NUM_LAYERS; m++) begin
+      if (m != l && able[m]) begin
+        int line = plan[m][next_read[m]].line;
+        contested = 1'b1;
+        if (line == expected.line) tied = 1'b1;
+        if (line < expected.line || (line == expected.line && m < l)) begin
+          fail($sformatf(
+               "layer %0d read for line %0d chosen while layer %0d could request for line %0d",
+               l + 1,
+               expected.line,
+               m + 1,
+               line
+               ));
+        end
+      end
+    end
+    choices_checked++;
+    if (contested) choices_contested++;
+    if (tied) choices_tied++;
+
+    quads_requested[l] += expected.beats;
+    reads_open[l]++;
+    if (expected.piece_end) pieces_requested[l]++;
+    next_read[l]++;
+  endfunction
+
+  function automatic void take_quad(int l);
+    bit row_end = take_col[l] + 1 == plan_width[l];
+    quads_taken[l]++;
+    if (row_end || take_col[l] % UnitQuads == UnitQuads - 1) pieces_passed[l]++;
+    take_col[l] = row_end ? 0 : take_col[l] + 1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      choice_armed = 1'b0;
+      for (int l = 0; l < NUM_LAYERS; l++) plan[l].delete();
+      clear_layers();
+    end else if (frame_if.flush) begin
+      plan_reads();
+      clear_layers();
+      take_snapshot();
+      choice_armed = 1'b1;
+    end else begin
+      if (rd_if.req_valid && rd_if.req_ready) begin
+        check_read();
+        take_snapshot();
+      end
+      for (int l = 0; l < NUM_LAYERS; l++) begin
+        if (layer_if.valid[l] && layer_if.ready[l]) take_quad(l);
+      end
+      if (rd_if.rsp_valid && rd_if.rsp_last && int'(rd_if.rsp_tag) < NUM_LAYERS) begin
+        reads_open[int'(rd_if.rsp_tag)]--;
+      end
+      if (frame_if.abort) choice_armed = 1'b0;
+    end
+  end
+
+  // ==========================================================================
   // Frame sequencing
   // ==========================================================================
   int lead;
@@ -650,6 +837,7 @@ module tb_layer_fetch;
   // Test sequence
   // ==========================================================================
   int width_classes_seen;
+  longint contested_before;
 
   initial begin
     cycle = 0;
@@ -786,6 +974,36 @@ module tb_layer_fetch;
     if (reordered == 0 || interleaved == 0) fail("reads never reordered or interleaved");
 
     // ------------------------------------------------------------------------
+    // Layers competing for the read port, with rows on the same and
+    // neighbouring lines that mostly end in the same column. Two frames of
+    // every four starve the port, which keeps several layers able at once
+    // in mid-frame. The others stall the compositor, so that the FIFO, the
+    // piece window or the reads in flight hold the layers back.
+    // ------------------------------------------------------------------------
+    contested_before = choices_contested;
+    for (int f = 0; f < 16; f++) begin
+      automatic int first_line = $urandom_range(3, 0);
+      automatic bit starved = f % 4 < 2;
+      set_timing(32, 40, 0);
+      for (int l = 0; l < NUM_LAYERS; l++) begin
+        automatic int qw = (f % 2 == 0) ? $urandom_range(8, 1) : $urandom_range(hact, 17);
+        automatic int qx0 = ($urandom_range(3, 0) != 0) ? hact - qw : $urandom_range(hact - qw, 0);
+        automatic int y0 = first_line + $urandom_range(1, 0);
+        set_layer(l, 1'b1, qx0, y0, qw, vact - y0);
+      end
+      err_ranges.delete();
+      lat_min = starved ? $urandom_range(30, 10) : $urandom_range(60, 10);
+      lat_max = lat_min + (starved ? $urandom_range(60, 0) : $urandom_range(200, 0));
+      r_share = $urandom_range(100, 50);
+      stall_percent = starved ? $urandom_range(20, 0) : $urandom_range(60, 30);
+      req_ready_percent = starved ? $urandom_range(30, 5) : $urandom_range(90, 60);
+      run_frame(0);
+    end
+    req_ready_percent = 70;
+    $display("competing layers: %0d reads chosen while another layer could request, %0d errors",
+             choices_contested - contested_before, errors);
+
+    // ------------------------------------------------------------------------
     // Aborts with several reads in flight on one ID, each followed by a
     // checked frame
     // ------------------------------------------------------------------------
@@ -914,6 +1132,11 @@ module tb_layer_fetch;
         fail($sformatf("layer %0d had at most %0d reads in flight", l + 1, in_flight_max[l]));
       end
     end
+
+    $display(
+        "layer choice: %0d reads checked, %0d with another layer able to request, %0d of them on a tie",
+        choices_checked, choices_contested, choices_tied);
+    if (choices_contested == 0) fail("no read chosen while another layer could request");
 
     if (errors == 0 && quads_checked > 0) $display("PASS %0d quads checked", quads_checked);
     else $display("FAIL %0d errors", errors);
