@@ -984,7 +984,7 @@ the catching test of one RTL line) to a copy of the tree, runs that test,
 and fails on a survivor that carries no waiver. The catching tests are all
 unit tests. m010 and m028 are waived as equivalent, with the reason in their
 rows. m001 left the table when the gray pointer logic that held its line
-moved into the gray counter crossing wrapper, so the table has 35 rows.
+moved into the gray counter crossing wrapper, so the table has 36 rows.
 
 7. Measured Results
 ===================

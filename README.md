@@ -377,7 +377,7 @@ coverage, so `make coverage` reads the data files of the last `make test`
 instead of simulating again. It fails below 90 % of the line or branch points
 of rtl/, on a missing or unreadable data file and on a cover point of
 doc/test_plan.rst that no test hit. Its exclusions are listed with their
-reasons in dv/coverage/exclusions.txt. `make mutants` applies each of the 35
+reasons in dv/coverage/exclusions.txt. `make mutants` applies each of the 36
 rows of dv/mutants.tsv to a copy of the tree and runs its catching test, and
 it takes a test's pass in make test as the baseline when no source is newer.
 In the last run below 33 were killed, and m010 and m028 are waived as
