@@ -47,7 +47,7 @@ K-4   AXI port below one beat per clock at the     unit-axi_fill: 0.828, 0.830 a
                                                    ns). The fill ring releases in ticket
                                                    order, so finished tiles wait behind a slow
                                                    head read
-K-6   Amplification above the target in        make release, release_crowded_scale08
+K-6   Amplification above the target in            make release, release_crowded_scale08
       crowded cache sets                           (three full-size frames, all raw, 150 ns
                                                    to 1 us, PREFETCH.LEAD 4): at roll -8 and
                                                    scale 0.8 eye 0 reads 1.164, 1.159 and
@@ -71,7 +71,7 @@ K-6   Amplification above the target in        make release, release_crowded_sca
                                                    at LEAD 3, with no underflow
                                                    (release_crowded_lead), and LEAD 1
                                                    underflows at roll 0 (K-12)
-K-7   Layout of the units still open           make pnr has laid out 38 of the 62 unit
+K-7   Layout of the units still open               make pnr has laid out 38 of the 62 unit
                                                    wrappers clean with the current
                                                    constraints, 3 of them (pa_hdr_cache_flat,
                                                    pa_tile_dir_fill_flat,
@@ -332,7 +332,7 @@ K-28  Gate-level flop model and reach              The window case of make gates
                                                    of eye 0. The reset test's domains sequence
                                                    (each domain reset alone) has not run on
                                                    the netlist
-K-29  Frame-start cases caught by assertions     top-flush_grant meets a read granted in
+K-29  Frame-start cases caught by assertions       top-flush_grant meets a read granted in
       only                                         the clock of a flush in about one restart
                                                    in a hundred at the nominal clocks, so it
                                                    runs 300 restarts, and the mend it checks
@@ -347,4 +347,20 @@ K-29  Frame-start cases caught by assertions     top-flush_grant meets a read gr
                                                    the next frame start against the new
                                                    frame, so no case combines LEAD 0 with
                                                    restarts
+K-30  Layer choice checked only in part            The top-level comparison checks the choice
+                                                   between layers only against layers whose
+                                                   visible part needs at most 192 quads, 16
+                                                   reads and 16 pieces, which can request at
+                                                   every point of the frame. The order between
+                                                   two larger layers is not checked at the
+                                                   ports. unit-layer_fetch checks each choice
+                                                   against the layers that could request when
+                                                   the previous read was granted, so a layer
+                                                   that became able after that grant is not
+                                                   compared. It counts FIFO room and pieces
+                                                   from the quads its compositor model has
+                                                   taken, while the unit frees them up to 3
+                                                   quads earlier, so a wrong choice made
+                                                   within that margin of the FIFO or piece
+                                                   limit can pass
 ===== ============================================ ===========================================

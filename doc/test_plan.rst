@@ -1002,6 +1002,9 @@ and fails on a survivor that carries no waiver. The catching tests are all
 unit tests. m010 and m028 are waived as equivalent, with the reason in their
 rows. m001 left the table when the gray pointer logic that held its line
 moved into the gray counter crossing wrapper, so the table has 36 rows.
+m037 turns the line count of the layer choice downwards. It leaves every
+pixel exact and is caught by the layer choice checks of unit-layer_fetch, the
+test in its row, and of top-layer_order.
 
 7. Measured Results
 ===================

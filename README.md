@@ -126,6 +126,7 @@ The results are listed in the following table.
 | Three overlapping narrow layers at the layer budget | bit-exact on eye 1, within the accuracy target on eye 0, no underflow | no underflow | top-layer_overlap |
 | Layers at the budget: three layers of 1 to 4 quads on every line, one layer as wide as the budget, read errors on the last read of a piece | bit-exact, no underflow, every visible quad read once in the specified bursts, 16 reads in flight on each layer ID | no underflow | top-layer_narrow, top-layer_wide, top-layer_piece_error |
 | Rows of 257 and 258 quads crossing a 4 KB and a piece boundary on every line, 3072-pixel lines (1 and 2 quads above the budget) | bit-exact, no underflow | exact, underflow allowed | top-layer_cross |
+| Layer read order: small layers starting on lines 0, 10, 12 and 20 beside a layer of 200 quads, 3072-pixel lines, two frames | bit-exact, each layer's reads in row and burst order, no read granted ahead of a small layer with an earlier line (or the same line and a lower number) | as specified | top-layer_order |
 | SLVERR and DECERR on tile data, headers (also with fills pending), mesh rows, layer rows and debug reads | outcomes as specified, frames exact or within the accuracy target with fallback texels, counters equal the memory model (not checked by top-tile_error) | as specified | top-err_tile_data, top-err_header, top-err_hdr_pending, top-err_mesh_rows, top-err_layer_rows, top-tile_error |
 | 50 us memory stall, with and without layers | underflow, fallback color, counted, interrupt, next frame bit-exact (accuracy target on the eye with a lens mesh) | next frame exact | top-stall_underflow, top-err_stall_layers |
 | Four-frame soak with random errors on every client and a stall | no hang, every frame exact or recovered, error counters equal the memory model | as specified | top-soak_errors |
