@@ -381,7 +381,7 @@ doc/test_plan.rst that no test hit. Its exclusions are listed with their
 reasons in dv/coverage/exclusions.txt. `make mutants` applies each of the 36
 rows of dv/mutants.tsv to a copy of the tree and runs its catching test, and
 it takes a test's pass in make test as the baseline when no source is newer.
-In the last run below 33 were killed, and m010 and m028 are waived as
+In the last run below 34 were killed, and m010 and m028 are waived as
 equivalent with the reason in their rows. `make formal` runs the SymbiYosys proofs at
 reduced sizes beside them, and each property also runs as a concurrent
 assertion in a bound checker in make test.
@@ -414,6 +414,7 @@ The CI times are listed in the following table.
 | .ci/run from a clean clone pinned to 2 cores, beside layouts and gate-level runs on the other 6 cores | 2,533 s (make test 2,030 s wall and 3,790 CPU seconds, 74 tests, 73 passed and 1 known failing; make elab, make formal and make coverage passed, longest proof 42 s; make mutants killed 33 and waived 2 in 460 s) | e6ec49e |
 | .ci/run from a clean clone on 8 cores, after the layouts and gate-level runs had ended | 1,087 s (make test 765 s wall and 4,711 CPU seconds, 75 tests, 74 passed and 1 known failing; make elab, make formal and make coverage passed, longest proof 40 s, 100.0 % of lines and 99.8 % of branches; make mutants killed 33 and waived 2 in 298 s) | 27d22a7 |
 | .ci/run from a clean clone on 8 cores, with only a stopped layout beside it | 2,160 s (make test 1,626 s wall and 10,580 CPU seconds, 85 tests, 84 passed and 1 known failing; make elab, make formal and make coverage passed, longest proof 96 s; make mutants killed 34 and waived 2 in 481 s) | 3cb5dd0 |
+| .ci/run from a clean clone on 8 cores, with no other build running | 913 s (make test 678 s wall and 4,783 CPU seconds, 78 tests, 77 passed and 1 known failing; make elab, make formal and make coverage passed, longest proof 27 s, 100.0 % of lines and 99.8 % of branches; make mutants killed 34 and waived 2 in 213 s) | 0762e0a |
 
 `make model` runs the Murphi models of the tile cache protocol,
 `make occupancy` the set-occupancy check, `make content` regenerates the
